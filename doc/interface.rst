@@ -373,6 +373,10 @@ Word  Bits    Field                 Meaning
 1     [9]     ``out_kind``          0 FP32 to the scratchpad, 1 FP32 to
                                     system memory (training)
 1     [15:12] ``panel``             Panel height in 16-row stripes, 1 to 15
+1     [16]    ``trans_a``           A is stored transposed, [K][M]
+                                    (training, BF16 only)
+1     [17]    ``trans_b``           B is stored transposed, [K][N]
+                                    (training, BF16 only)
 2     [15:0]  ``m``                 Rows of A and C
 2     [31:16] ``n``                 Rows of B, columns of C
 3     [15:0]  ``k``                 Reduction length
@@ -402,10 +406,12 @@ Word  Bits    Field                 Meaning
 1     [7:4]   ``fmt_b``             Format of the weights
 1     [8]     ``acc``               As for GEMM
 1     [9]     ``out_kind``          As for GEMM
+1     [31:16] ``ifm_scale_pitch``   Bytes between input pixels' scales
 2     [2:0]   ``kernel_h_m1``       Kernel height minus 1 (up to 7x7)
-2     [10:8]  ``kernel_w_m1``       Kernel width minus 1
-2     [18:16] ``stride_m1``         Stride minus 1 (stride 1 to 4)
-2     [21:19] ``pad``               Zero padding at the top and left
+2     [6:4]   ``kernel_w_m1``       Kernel width minus 1
+2     [10:8]  ``stride_m1``         Stride minus 1 (stride 1 to 4)
+2     [14:12] ``pad``               Zero padding at the top and left
+2     [31:16] ``w_scale_pitch``     Bytes between weight rows' scales
 3     [15:0]  ``c_in``              Input channels
 3     [31:16] ``c_out``             Output channels (CONV)
 4     [15:0]  ``in_h``              Input height
@@ -416,12 +422,11 @@ Word  Bits    Field                 Meaning
 7     [19:0]  ``ifm_scale_addr``    Input scales
 8     [19:0]  ``w_addr``            Weights
 9     [19:0]  ``w_scale_addr``      Weight scales
-10    [19:0]  ``out_addr``          Output, FP32
+10    [19:0]  ``out_addr``          Output, FP32 (and partial sums)
 11    [19:0]  ``pixel_pitch``       Bytes between input pixels
 12    [19:0]  ``w_pitch``           Bytes between weight rows
 13    [19:0]  ``out_pitch``         Bytes between output pixels
-14    [15:0]  ``ifm_scale_pitch``   Bytes between input pixels' scales
-14    [31:16] ``w_scale_pitch``     Bytes between weight rows' scales
+14-15 [63:0]  ``out_mem_addr``      Output in system memory (``out_kind`` 1)
 ===== ======= ===================== =======================================
 
 Input row ``oy * stride - pad + ky`` and column ``ox * stride - pad + kx``

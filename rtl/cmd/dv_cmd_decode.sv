@@ -393,15 +393,14 @@ module dv_cmd_decode
       OP_CONV, OP_DWCONV: begin
         info_next_s2.desc_class = CLASS_ENGINE;
         info_next_s2.target = QUEUE_ARRAY;
-        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (conv.reserved != '0) ||
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq ||
             (conv.reserved_out_pitch != '0) || (conv.reserved_w_pitch != '0) ||
             (conv.reserved_pixel_pitch != '0) || (conv.reserved_out != '0) ||
             (conv.reserved_w_scale != '0) || (conv.reserved_w != '0) ||
             (conv.reserved_ifm_scale != '0) || (conv.reserved_ifm != '0) ||
-            (conv.reserved_geom != '0) || (conv.reserved_pad != '0) ||
-            (conv.reserved_kernel != '0) || (conv.reserved_kernel_h != '0) ||
-            (conv.reserved_mode != '0) || (conv.reserved_panel != '0) ||
-            (conv.reserved_out_kind != '0);
+            conv.reserved_pad || conv.reserved_stride ||
+            conv.reserved_kernel_w || conv.reserved_kernel_h ||
+            (conv.reserved_panel != '0) || (conv.reserved_out_kind != '0);
         info_next_s2.chk.training = !TRAINING && ((conv.out_kind == OUT_MEM) ||
             (conv.fmt_a == FMT_BF16) || (conv.fmt_b == FMT_BF16));
         info_next_s2.chk.format = dv_cmd_pair_bad(conv.fmt_a, conv.fmt_b);
