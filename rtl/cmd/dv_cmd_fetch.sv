@@ -60,6 +60,8 @@ module dv_cmd_fetch
   logic [FETCH_CNT_W:0] fetch_credit;
   logic [BURST_W-1:0] fetch_beats;
   logic [BURST_W-1:0] fetch_beats_q;
+  logic fetch_flush_q;
+  logic fetch_hold;
   logic fetch_issue;
   logic [AXI_ADDR_W-1:0] fetch_addr;
   logic [RING_IDX_W:0] fetch_addr_mid;
@@ -110,22 +112,37 @@ module dv_cmd_fetch
               (RING_IDX_W + 1)'(fetch_credit)))
   );
 
-  // Register the length; it is stale only in the cycle after an issue, when the AR still waits
+  // Hold the fetcher one cycle past the flush. RING_BASE and HEAD can be written in the
+  // last stopped cycle, and the copies below must take that write before an AR issues.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_flush_q <= 1'b1;
+    end else begin
+      fetch_flush_q <= job_fetch_flush;
+    end
+  end
+
+  assign fetch_hold = job_fetch_flush || fetch_flush_q;
+
+  // Register the length; it is stale only in the cycle after an issue, when the AR still
+  // waits. It is cleared while held, since the pointer may still take a new HEAD then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_beats_q <= '0;
+    end else if (fetch_hold) begin
       fetch_beats_q <= '0;
     end else begin
       fetch_beats_q <= fetch_beats;
     end
   end
 
-  assign fetch_issue = !job_fetch_flush && !fetch_ar_valid_q && (fetch_beats_q != '0);
+  assign fetch_issue = !fetch_hold && !fetch_ar_valid_q && (fetch_beats_q != '0);
 
   // Keep the ring base above the index bits, and its increment, in registers. RING_BASE is
-  // written only while the ring is stopped, when the fetcher is flushed, so the copy is
+  // written only while the ring is stopped, when the fetcher is held, so the copy is
   // current whenever an AR issues; the carry out of the index bits then picks one of them.
   always_ff @(posedge clk) begin
-    if (job_fetch_flush) begin
+    if (fetch_hold) begin
       fetch_base_hi_q <= regs_fetch_ring_base[AXI_ADDR_W-1:RING_SPAN_W];
       fetch_base_hi_inc_q <= regs_fetch_ring_base[AXI_ADDR_W-1:RING_SPAN_W] + 1'b1;
     end
@@ -178,12 +195,12 @@ module dv_cmd_fetch
       fetch_rptr_q <= '0;
       fetch_pending_q <= '0;
     end else begin
-      if (job_fetch_flush) begin
+      if (fetch_hold) begin
         fetch_ptr_q <= regs_fetch_head & ring_mask;
       end else if (fetch_issue) begin
         fetch_ptr_q <= (fetch_ptr_q + RING_IDX_W'(fetch_beats_q)) & ring_mask;
       end
-      if (job_fetch_flush) begin
+      if (fetch_hold) begin
         fetch_rptr_q <= regs_fetch_head & ring_mask;
       end else if (r_fire) begin
         fetch_rptr_q <= (fetch_rptr_q + 1'b1) & ring_mask;

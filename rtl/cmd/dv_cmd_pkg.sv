@@ -14,7 +14,7 @@ package dv_cmd_pkg;
   localparam int unsigned FETCH_DEPTH = 16;
   localparam int unsigned FETCH_CNT_W = $clog2(FETCH_DEPTH + 1);
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned INFLIGHT = 4;
+  localparam int unsigned INFLIGHT = 8;
   localparam int unsigned QUEUES = 3;
   localparam int unsigned SEM_ID_W = $clog2(SEMS);
   localparam int unsigned RETIRE_W = 4;
@@ -27,6 +27,8 @@ package dv_cmd_pkg;
   localparam int unsigned SLOT_TAIL_W = 24;
   localparam int unsigned SLOT_PROD_W = SLOT_COUNT_W + SLOT_STRIDE_W;
   localparam int unsigned SLOT_HI_W = AXI_ADDR_W + 2;
+  localparam int unsigned SLOT_SPAN_W = 53;
+  localparam int unsigned PIXEL_SLOT = 4;
 
   // Descriptor class at dispatch
   typedef enum logic [2:0] {
@@ -48,6 +50,47 @@ package dv_cmd_pkg;
     logic [SLOT_STRIDE_W-1:0] stride;
     logic [SLOT_TAIL_W-1:0]   tail;
   } dv_cmd_slot_t;
+
+  // Early check results of one descriptor
+  typedef struct packed {
+    logic opcode;
+    logic reserved;
+    logic training;
+    logic format;
+    logic field;
+    logic align;
+    logic length;
+  } dv_cmd_chk_t;
+
+  // Destination overlap check of a DMA descriptor
+  typedef struct packed {
+    logic                     en;
+    logic                     mem;
+    logic [SLOT_STRIDE_W-1:0] stride;
+    logic [SPM_ADDR_W-1:0]    bytes;
+  } dv_cmd_plane_chk_t;
+
+  // Decode fields that travel beside the range arithmetic
+  typedef struct packed {
+    dv_desc_t              desc;
+    logic [RING_IDX_W-1:0] ring_index;
+    logic [1:0]            resp;
+    dv_cmd_class_e         desc_class;
+    dv_queue_e             target;
+    dv_cmd_chk_t           chk;
+    logic                  whole;
+    logic                  pixels;
+    dv_cmd_plane_chk_t     plane;
+  } dv_cmd_info_t;
+
+  // One footprint range: first byte and last byte
+  typedef struct packed {
+    logic                  rd;
+    logic                  wr;
+    logic                  mem;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [SLOT_HI_W-1:0]  hi;
+  } dv_cmd_range_t;
 
   // Decoded descriptor at the dispatch point
   typedef struct packed {

@@ -11,7 +11,10 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 from model import encode as enc  # noqa: E402
-from model.npu import Npu  # noqa: E402
+from model import conv as model_conv  # noqa: E402
+from model import gemm as model_gemm  # noqa: E402
+from model.errors import DescriptorError  # noqa: E402
+from model.npu import Context, Npu  # noqa: E402
 
 QUEUE_NAMES = ("dma", "array", "vq")
 DESC_BYTES = 64
@@ -102,6 +105,17 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
+SPM_BYTES = 1 << 20
+
+
+def gemm_row_read(fmt, k):
+    """Bytes the array reads from one stored operand row, in whole 32-byte words."""
+    block_bytes = {0: 32, 1: 32, 2: 32, 3: 24, 4: 24, 5: 16}
+    if fmt == 6:
+        return 32 * ceil_div(8 * ceil_div(k, 4), 32)
+    return 32 * ceil_div(ceil_div(k, 32) * block_bytes[fmt], 32)
+
+
 def footprint(desc):
     """Read and write ranges (space, lo, hi) of a descriptor, from the specification."""
     reads = []
@@ -121,30 +135,84 @@ def footprint(desc):
             reads.append(spm)
             writes.append(mem)
     elif op == enc.OP_GEMM:
-        block_bytes = {0: 32, 1: 32, 2: 32, 3: 24, 4: 24, 5: 16}
-
-        def row_read(fmt):
-            if fmt == 6:
-                return 32 * ceil_div(8 * ceil_div(desc.k, 4), 32)
-            return 32 * ceil_div(ceil_div(desc.k, 32) * block_bytes[fmt], 32)
-
         blocks = ceil_div(desc.k, 32)
-        reads.append(("spm", desc.a_addr, desc.a_addr + (desc.m - 1) * desc.a_pitch + row_read(desc.fmt_a) - 1))
-        reads.append(("spm", desc.b_addr, desc.b_addr + (desc.n - 1) * desc.b_pitch + row_read(desc.fmt_b) - 1))
+        if desc.trans_a:
+            reads.append(("spm", desc.a_addr, desc.a_addr + (desc.k - 1) * desc.a_pitch +
+                          32 * ceil_div(2 * desc.m, 32) - 1))
+        else:
+            reads.append(("spm", desc.a_addr,
+                          desc.a_addr + (desc.m - 1) * desc.a_pitch + gemm_row_read(desc.fmt_a, desc.k) - 1))
+        if desc.trans_b:
+            reads.append(("spm", desc.b_addr, desc.b_addr + (desc.k - 1) * desc.b_pitch +
+                          32 * ceil_div(2 * desc.n, 32) - 1))
+        else:
+            reads.append(("spm", desc.b_addr,
+                          desc.b_addr + (desc.n - 1) * desc.b_pitch + gemm_row_read(desc.fmt_b, desc.k) - 1))
         if desc.fmt_a != 6:
             reads.append(("spm", desc.a_scale_addr,
                           desc.a_scale_addr + (desc.m - 1) * desc.a_scale_pitch + blocks - 1))
             reads.append(("spm", desc.b_scale_addr,
                           desc.b_scale_addr + (desc.n - 1) * desc.b_scale_pitch + blocks - 1))
-        c_range = ("spm", desc.out_addr, desc.out_addr + (desc.m - 1) * desc.out_pitch + 4 * desc.n - 1)
+        c_last = (desc.m - 1) * desc.out_pitch + 4 * desc.n - 1
         if desc.acc:
-            reads.append(c_range)
-        writes.append(c_range)
+            reads.append(("spm", desc.out_addr, desc.out_addr + c_last))
+        if desc.out_kind:
+            writes.append(("mem", desc.out_mem_addr, desc.out_mem_addr + c_last))
+        else:
+            writes.append(("spm", desc.out_addr, desc.out_addr + c_last))
+    elif op in (enc.OP_CONV, enc.OP_DWCONV):
+        # A convolution claims the whole scratchpad on both sides
+        reads.append(("spm", 0, SPM_BYTES - 1))
+        writes.append(("spm", 0, SPM_BYTES - 1))
+        if desc.out_kind:
+            channels = desc.c_in if op == enc.OP_DWCONV else desc.c_out
+            last = (desc.out_h * desc.out_w - 1) * desc.out_pitch + 4 * channels - 1
+            writes.append(("mem", desc.out_mem_addr, desc.out_mem_addr + last))
     elif op == enc.OP_VEC:
         row = 4 * desc.cols
         reads.append(("spm", desc.src_addr, desc.src_addr + (desc.rows - 1) * desc.src_pitch + row - 1))
         writes.append(("spm", desc.dst_addr, desc.dst_addr + (desc.rows - 1) * desc.dst_pitch + row - 1))
     return reads, writes
+
+
+def bounding(ranges, space):
+    """Bounding (lo, hi) of the ranges in one space, None when there are none."""
+    picked = [(lo, hi) for s, lo, hi in ranges if s == space]
+    if not picked:
+        return None
+    return min(lo for lo, _ in picked), max(hi for _, hi in picked)
+
+
+# Bit fields of a decoded entry, least significant first: footprint, then the fields above it
+ENTRY_FIELDS = (("mem_wr_hi", 64), ("mem_wr_lo", 64), ("mem_wr_en", 1), ("mem_rd_hi", 64),
+                ("mem_rd_lo", 64), ("mem_rd_en", 1), ("spm_wr_hi", 20), ("spm_wr_lo", 20),
+                ("spm_wr_en", 1), ("spm_rd_hi", 20), ("spm_rd_lo", 20), ("spm_rd_en", 1),
+                ("code", 8), ("target", 2), ("desc_class", 3), ("resp", 2), ("ring_index", 15),
+                ("desc", 512))
+
+
+def decoded_entry(value):
+    """Fields of one decoded descriptor as the sequencer takes it."""
+    fields = {}
+    for name, width in ENTRY_FIELDS:
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+def entry_footprint(entry):
+    """Footprint of a decoded entry as {side: (lo, hi) or None}."""
+    out = {}
+    for side in ("spm_rd", "spm_wr", "mem_rd", "mem_wr"):
+        out[side] = (entry[side + "_lo"], entry[side + "_hi"]) if entry[side + "_en"] else None
+    return out
+
+
+def spec_footprint(desc):
+    """Footprint of the specification in the form of entry_footprint."""
+    reads, writes = footprint(desc)
+    return {"spm_rd": bounding(reads, "spm"), "spm_wr": bounding(writes, "spm"),
+            "mem_rd": bounding(reads, "mem"), "mem_wr": bounding(writes, "mem")}
 
 
 def overlaps(a, b):
@@ -291,8 +359,9 @@ class Engine:
 class Harness:
     """Clock, reset, register master, ring memory and engine models."""
 
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, budget=2000):
         self.dut = dut
+        self.budget = budget
         self.rng = random.Random(seed)
         self.mem = Memory()
         self.engines = [Engine(self, q) for q in range(3)]
@@ -321,6 +390,8 @@ class Harness:
         self.ring_entries = 0
         self.tail = 0
         self.irq_seen = 0
+        self.hold_busy = 0
+        self.decoded = []
 
     async def start(self):
         # Give reset an edge first, since a random initial state may already hold it low
@@ -334,7 +405,13 @@ class Harness:
         self.regs.write_if.log.setLevel("WARNING")
         self.regs.read_if.log.setLevel("WARNING")
         cocotb.start_soon(self._loop())
+        cocotb.start_soon(self._watchdog())
         await self.reset()
+
+    async def _watchdog(self):
+        """End a hung test once it has used its cycle budget."""
+        await ClockCycles(self.dut.clk, self.budget)
+        raise AssertionError(f"watchdog: the test ran past its budget of {self.budget} cycles")
 
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
@@ -434,6 +511,9 @@ class Harness:
             self.b_drive = None
         for e in self.engines:
             e.sample(c)
+        decode = self.dut.u_cmd.u_decode
+        if int(decode.dec_job_valid.value) and int(decode.job_dec_ready.value):
+            self.decoded.append(decoded_entry(bits(decode.dec_job_entry)))
         self.sem_log.append([int(dut.sem_count.value) >> (8 * s) & 0xFF for s in range(8)])
         if int(dut.irq.value):
             self.irq_seen += 1
@@ -487,6 +567,7 @@ class Harness:
             addr |= f["addr"] << (64 * e.q)
             flags |= f["flags"] << (4 * e.q)
             idle |= int(not e.held and e.done_drive is None) << e.q
+        idle &= ~self.hold_busy
         dut.eng_cmd_ready.value = ready
         dut.eng_done_valid.value = valid
         dut.eng_done_index.value = index
@@ -695,9 +776,20 @@ class Jobs:
         return (job["start"] + job["descs"][0].length) % self.h.ring_entries
 
 
-def check_with_model(h, job_list, log=None, read_errors=(), write_errors=()):
+def model_check(desc, training):
+    """Error code that the reference model's legality check gives a GEMM, CONV or DWCONV."""
+    context = Context(training=bool(training), spm=None, mem=None, spm_bytes=SPM_BYTES)
+    handler = model_gemm if desc.opcode == enc.OP_GEMM else model_conv
+    try:
+        handler.check(desc, context)
+    except DescriptorError as error:
+        return error.code
+    return 0
+
+
+def check_with_model(h, job_list, log=None, read_errors=(), write_errors=(), training=False):
     """Run the same jobs through the reference model and compare records and registers."""
-    npu = Npu(training=False)
+    npu = Npu(training=training)
     for addr, resp in read_errors:
         npu.mem.add_error(addr, addr + 64, resp, on_read=True, on_write=False)
     for addr, resp in write_errors:

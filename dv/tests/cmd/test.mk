@@ -189,6 +189,52 @@ cmd_flags_and_formats_DIR := dv/tests/cmd
 cmd_flags_and_formats_TESTCASE := \.cmd_flags_and_formats$$
 cmd_flags_and_formats_SEED := 19
 
+TESTS += cmd_ring_base_restart
+cmd_ring_base_restart_KIND := cocotb
+cmd_ring_base_restart_TOP := dv_cmd_tb
+cmd_ring_base_restart_FILES := $(CMD_TEST_FILES)
+cmd_ring_base_restart_MODULE := test_cmd
+cmd_ring_base_restart_DIR := dv/tests/cmd
+cmd_ring_base_restart_TESTCASE := \.cmd_ring_base_restart$$
+cmd_ring_base_restart_SEED := 21
+
+TESTS += cmd_head_restart
+cmd_head_restart_KIND := cocotb
+cmd_head_restart_TOP := dv_cmd_tb
+cmd_head_restart_FILES := $(CMD_TEST_FILES)
+cmd_head_restart_MODULE := test_cmd
+cmd_head_restart_DIR := dv/tests/cmd
+cmd_head_restart_TESTCASE := \.cmd_head_restart$$
+cmd_head_restart_SEED := 25
+
+TESTS += cmd_trans_conv_store
+cmd_trans_conv_store_KIND := cocotb
+cmd_trans_conv_store_TOP := dv_cmd_tb
+cmd_trans_conv_store_FILES := $(CMD_TEST_FILES)
+cmd_trans_conv_store_MODULE := test_cmd
+cmd_trans_conv_store_DIR := dv/tests/cmd
+cmd_trans_conv_store_TESTCASE := \.cmd_trans_conv_store$$
+cmd_trans_conv_store_SEED := 22
+
+TESTS += cmd_trans_conv_store_training
+cmd_trans_conv_store_training_KIND := cocotb
+cmd_trans_conv_store_training_TOP := dv_cmd_tb
+cmd_trans_conv_store_training_FILES := $(CMD_TEST_FILES)
+cmd_trans_conv_store_training_MODULE := test_cmd
+cmd_trans_conv_store_training_DIR := dv/tests/cmd
+cmd_trans_conv_store_training_TESTCASE := \.cmd_trans_conv_store$$
+cmd_trans_conv_store_training_PARAMS := TRAINING=1
+cmd_trans_conv_store_training_SEED := 23
+
+TESTS += cmd_latency
+cmd_latency_KIND := cocotb
+cmd_latency_TOP := dv_cmd_tb
+cmd_latency_FILES := $(CMD_TEST_FILES)
+cmd_latency_MODULE := test_cmd
+cmd_latency_DIR := dv/tests/cmd
+cmd_latency_TESTCASE := \.cmd_latency$$
+cmd_latency_SEED := 24
+
 # Every command processor and register test in one run, for the mutant rows
 TESTS += cmd_all
 cmd_all_KIND := cocotb

@@ -3,18 +3,22 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from cmd_env import (ERR, IRQ_JOB_DONE, IRQ_JOB_ERROR, IRQ_RECORD_ERROR, IRQ_RING_HALT, RESP_DECERR,
-                     RESP_SLVERR, Harness, Jobs, check_hazards, check_semaphores, check_with_model, dma_ld,
-                     dma_st, enc, gemm, vec, wait)
+from cmd_env import (ERR, IRQ_JOB_DONE, IRQ_JOB_ERROR, IRQ_RECORD_ERROR, IRQ_RING_HALT, REG, RESP_DECERR,
+                     RESP_OKAY, RESP_SLVERR, Harness, Jobs, check_hazards, check_semaphores, check_with_model, desc_int,
+                     dma_ld, dma_st, enc, entry_footprint, gemm, model_check, spec_footprint, vec, wait)
 
 RING_BASE = 0x1_0000_0F00
 SPM_A = 0x00000
 SPM_B = 0x20000
 SPM_C = 0x40000
 
+# Latencies of the specification, in cycles
+FIRST_FETCH_CYCLES = 3
+BEAT_TO_ISSUE_CYCLES = 11
 
-async def start(dut, seed, log2=6, head=0):
-    h = Harness(dut, seed)
+
+async def start(dut, seed, log2=6, head=0, budget=2000):
+    h = Harness(dut, seed, budget)
     await h.start()
     await h.setup_ring(RING_BASE, log2, head)
     await h.wr("CONTROL", 1)
@@ -73,7 +77,7 @@ async def cmd_basic(dut):
 @cocotb.test()
 async def cmd_fetch_random_tail(dut):
     """Random jobs over a 16-entry ring with TAIL advanced in random steps."""
-    h, jobs = await start(dut, 23, log2=4, head=13)
+    h, jobs = await start(dut, 23, log2=4, head=13, budget=8000)
     h.read_latency = (1, 60)
     done = []
     for n in range(14):
@@ -550,7 +554,7 @@ async def cmd_reset_mid_traffic(dut):
 @cocotb.test()
 async def cmd_fetch_reserve(dut):
     """Slow engines fill every queue; the fetcher never holds R ready low nor overfills."""
-    h, jobs = await start(dut, 97, log2=7)
+    h, jobs = await start(dut, 97, log2=7, budget=12000)
     h.read_latency = (1, 3)
     h.r_gap = 0.0
     for e in h.engines:
@@ -650,3 +654,235 @@ async def cmd_flags_and_formats(dut):
     assert arr[1]["issue"] > arr[0]["done"] and arr[2]["issue"] > arr[1]["done"], \
         "CONV did not wait for the whole array queue"
     await finish(h, jobs, [job], dut._log)
+
+
+@cocotb.test()
+async def cmd_ring_base_restart(dut):
+    """RING_BASE written in the last stopped cycle, with ENABLE already set, is used by every
+    fetch that follows; a write that finds the processor running is refused."""
+    h, jobs = await start(dut, 107, budget=8000)
+    bases = (RING_BASE, RING_BASE + (0x5 << 32))
+    landed = 0
+    for delay in range(-4, 8):
+        old_base = h.ring_base
+        new_base = bases[1] if old_base == bases[0] else bases[0]
+
+        # Clear ENABLE while an engine looks busy, so the processor waits in the stopping
+        # state, and set ENABLE again, which takes effect once it has stopped
+        h.hold_busy = 1
+        await h.wr("CONTROL", 0)
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.stopped.value) == 0, "stopped with an engine busy"
+        await h.wr("CONTROL", 1)
+
+        # Put one job at HEAD in both ring images
+        job = jobs.make([vec(0x1000, 0x2000)])
+        start_index = h.tail
+        jobs.write(job)
+        for i in range(len(job["descs"])):
+            slot = (start_index + i) % h.ring_entries
+            h.mem.write(new_base + 64 * slot, h.mem.read(old_base + 64 * slot, 64))
+        await h.doorbell()
+        fetched = len(h.fetches)
+
+        # Let the processor stop and write RING_BASE_HI, the write starting first for a
+        # positive delay, so that one delay lands it in the last stopped cycle
+        if delay < 0:
+            h.hold_busy = 0
+            await ClockCycles(dut.clk, -delay)
+        write = cocotb.start_soon(h.wr_resp(REG["RING_BASE_HI"], new_base >> 32))
+        if delay >= 0:
+            await ClockCycles(dut.clk, delay)
+            h.hold_busy = 0
+        resp = await write
+        if resp == RESP_OKAY:
+            landed += 1
+            h.ring_base = new_base
+        else:
+            assert resp == RESP_SLVERR, f"RING_BASE_HI write response {resp}"
+        await h.wait_head(jobs.end(job))
+        jobs.check_ok(job)
+        after = h.fetches[fetched:]
+        assert after, f"delay {delay}: no ring fetch"
+        for cycle, addr, _ in after:
+            assert h.ring_base <= addr < h.ring_base + 64 * h.ring_entries, \
+                f"delay {delay}: fetch at {addr:#x} in cycle {cycle}, ring base {h.ring_base:#x} " \
+                f"(write response {resp})"
+        dut._log.info("delay %d: RING_BASE_HI write %s, %d fetches from %#x", delay,
+                      "taken" if resp == RESP_OKAY else "refused", len(after), h.ring_base)
+    assert landed == 1, f"{landed} of the RING_BASE_HI writes were taken, expected exactly one"
+    await finish(h, jobs, [], dut._log)
+
+
+def bf16_gemm(a, b, out, m, n, k, trans_a=0, trans_b=0, a_pitch=None, b_pitch=None, fmt=6):
+    """A GEMM of BF16 operands (or of fmt), either one stored transposed."""
+    row = 32 * -(-2 * k // 32)
+    return enc.Gemm(fmt_a=fmt, fmt_b=fmt, panel=1, m=m, n=n, k=k, a_addr=a, b_addr=b, out_addr=out,
+                    a_pitch=row if a_pitch is None else a_pitch, b_pitch=row if b_pitch is None else b_pitch,
+                    out_pitch=32 * -(-4 * n // 32), a_scale_addr=0xF0000, b_scale_addr=0xF8000,
+                    a_scale_pitch=-(-k // 32), b_scale_pitch=-(-k // 32), trans_a=trans_a, trans_b=trans_b)
+
+
+def conv_store(cls, out_mem_addr, out_h=4, out_w=4, channels=8, out_pitch=32, in_size=8, pixel_pitch=32):
+    """A CONV or DWCONV with its results in system memory."""
+    c_in = 32 if cls is enc.Conv else channels
+    return cls(fmt_a=2, fmt_b=2, out_kind=1, kernel_h_m1=0, kernel_w_m1=0, stride_m1=0, pad=0, c_in=c_in,
+               c_out=channels, in_h=in_size, in_w=in_size, out_h=out_h, out_w=out_w, ifm_addr=0x40000,
+               ifm_scale_addr=0x48000, w_addr=0x50000, w_scale_addr=0x58000, out_addr=0x60000,
+               pixel_pitch=pixel_pitch, w_pitch=32, out_pitch=out_pitch, ifm_scale_pitch=1, w_scale_pitch=1,
+               out_mem_addr=out_mem_addr)
+
+
+@cocotb.test()
+async def cmd_trans_conv_store(dut):
+    """Transposed BF16 GEMM operands and CONV or DWCONV results in system memory: the error
+    code of the legality tables in this build, and the footprint that goes to the array queue."""
+    h, jobs = await start(dut, 109, budget=8000)
+    training = (await h.rd("BUILD")) & 1
+    dut._log.info("%s build", "training" if training else "inference")
+    top = 1 << 64
+    big = dict(out_h=1000, out_w=300, channels=32, out_pitch=0xFFFE0, in_size=1, pixel_pitch=0)
+    big_last = (1000 * 300 - 1) * 0xFFFE0 + 4 * 32 - 1
+
+    # Label, descriptor, code in the training build; the inference build gives ERR_TRAINING
+    cases = [
+        ("trans_a BF16", bf16_gemm(0x10000, 0x20000, 0x30000, m=40, n=8, k=48, trans_a=1, a_pitch=96), 0),
+        ("trans_b BF16", bf16_gemm(0x10000, 0x20000, 0x30000, m=16, n=24, k=40, trans_b=1, b_pitch=64), 0),
+        ("trans_a and trans_b BF16",
+         bf16_gemm(0x10000, 0x20000, 0x30000, m=17, n=9, k=5, trans_a=1, trans_b=1, a_pitch=64, b_pitch=32), 0),
+        ("trans_a E4M3", bf16_gemm(0x10000, 0x20000, 0x30000, m=16, n=8, k=64, trans_a=1, fmt=2), ERR["FORMAT"]),
+        ("trans_b MXINT8", bf16_gemm(0x10000, 0x20000, 0x30000, m=16, n=8, k=64, trans_b=1, fmt=0), ERR["FORMAT"]),
+        ("trans_a read past the scratchpad",
+         bf16_gemm(0xF0000, 0x20000, 0x30000, m=40, n=8, k=1024, trans_a=1, a_pitch=96), ERR["FIELD"]),
+        ("trans_a read ending at the last byte",
+         bf16_gemm(0xFF800, 0x20000, 0x30000, m=16, n=8, k=64, trans_a=1, a_pitch=32), 0),
+        ("trans_b read past the scratchpad",
+         bf16_gemm(0x10000, 0xFF820, 0x30000, m=16, n=16, k=64, trans_b=1, b_pitch=32), ERR["FIELD"]),
+        ("CONV store", conv_store(enc.Conv, 0x2_0000_0000), 0),
+        ("CONV store misaligned", conv_store(enc.Conv, 0x2_0000_0010), ERR["ALIGN"]),
+        ("CONV store past 2^64", conv_store(enc.Conv, top - 256), ERR["FIELD"]),
+        ("CONV store ending at 2^64 - 1", conv_store(enc.Conv, top - 512), 0),
+        ("DWCONV store of 300,000 pixels", conv_store(enc.DwConv, 0x1234_5600_0000, **big), 0),
+        ("DWCONV store past 2^64", conv_store(enc.DwConv, top - big_last, **big), ERR["FIELD"]),
+        ("DWCONV store ending at 2^64 - 1", conv_store(enc.DwConv, top - 1 - big_last, **big), 0),
+    ]
+    built = []
+    for label, desc, code in cases:
+        expected = code if training else ERR["TRAINING"]
+        model_code = model_check(desc, training)
+        assert model_code == expected, f"{label}: the legality table gives {expected:#x}, the model {model_code:#x}"
+        job = jobs.make([desc])
+        jobs.write(job)
+        built.append((label, desc, expected, job))
+    await h.doorbell()
+    await h.wait_head(jobs.end(built[-1][3]))
+
+    # Records, and the footprint of every legal descriptor as decoded
+    for label, desc, expected, job in built:
+        if expected:
+            jobs.check_aborted(job, 1, expected, index=1, none_after=True)
+        else:
+            jobs.check_ok(job)
+            entry = next(e for e in h.decoded if e["desc"] == desc_int(desc))
+            seen = entry_footprint(entry)
+            wanted = spec_footprint(desc)
+            assert seen == wanted, f"{label}: footprint {seen}, expected {wanted}"
+        dut._log.info("%s: %s", label, f"code {expected:#x}" if expected else "legal, footprint matches")
+    await finish(h, jobs, [b[3] for b in built if not b[2]], dut._log)
+
+
+@cocotb.test()
+async def cmd_latency(dut):
+    """Cycles from the fall of STOPPED to the first ring fetch, and from the R beat of a
+    descriptor to its issue to an idle engine, against the figures of the specification."""
+    h = Harness(dut, 113, budget=3000)
+    await h.start()
+    h.read_latency = (2, 2)
+    h.r_gap = 0.0
+    for e in h.engines:
+        e.accept_prob = 1.0
+    await h.setup_ring(RING_BASE, 6)
+    jobs = Jobs(h)
+    job = jobs.make([vec(0x1000, 0x2000)])
+    jobs.write(job)
+    await h.doorbell()
+
+    # Watch the edges of the run while ENABLE is set
+    events = {}
+
+    async def watch():
+        cycle = 0
+        beats = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if "start" not in events and not int(dut.stopped.value):
+                events["start"] = cycle
+            if "ar" not in events and int(dut.ar_valid.value):
+                events["ar"] = cycle
+            if int(dut.r_valid.value) and int(dut.r_ready.value):
+                if beats == 1:
+                    events["beat"] = cycle
+                beats += 1
+            if "issue" not in events and (int(dut.eng_cmd_valid.value) >> 2) & 1:
+                events["issue"] = cycle
+
+    watcher = cocotb.start_soon(watch())
+    await h.wr("CONTROL", 1)
+    await h.wait_head(jobs.end(job))
+    watcher.cancel()
+    jobs.check_ok(job)
+    fetch_wait = events["ar"] - events["start"]
+    issue_wait = events["issue"] - events["beat"]
+    dut._log.info("first fetch %d cycles after STOPPED falls, VEC issued %d cycles after its R beat",
+                  fetch_wait, issue_wait)
+    assert fetch_wait == FIRST_FETCH_CYCLES, f"first fetch after {fetch_wait} cycles"
+    assert issue_wait == BEAT_TO_ISSUE_CYCLES, f"issue after {issue_wait} cycles"
+
+
+@cocotb.test()
+async def cmd_head_restart(dut):
+    """HEAD written in the last stopped cycle, with ENABLE already set, is where fetching
+    restarts; a write that finds the processor running is refused."""
+    h, jobs = await start(dut, 113, budget=8000)
+    landed = 0
+    for delay in range(-4, 8):
+        h.hold_busy = 1
+        await h.wr("CONTROL", 0)
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.stopped.value) == 0, "stopped with an engine busy"
+        await h.wr("CONTROL", 1)
+
+        # Two jobs from HEAD; the write moves HEAD to the second one
+        skipped = jobs.make([vec(0x1000, 0x2000)])
+        kept = jobs.make([vec(0x3000, 0x4000)])
+        jobs.write(skipped)
+        jobs.write(kept)
+        await h.doorbell()
+        fetched = len(h.fetches)
+
+        # Let the processor stop and write HEAD, as for RING_BASE
+        if delay < 0:
+            h.hold_busy = 0
+            await ClockCycles(dut.clk, -delay)
+        write = cocotb.start_soon(h.wr_resp(REG["HEAD"], kept["start"]))
+        if delay >= 0:
+            await ClockCycles(dut.clk, delay)
+            h.hold_busy = 0
+        resp = await write
+        assert resp in (RESP_OKAY, RESP_SLVERR), f"HEAD write response {resp}"
+        await h.wait_head(jobs.end(kept))
+        first = skipped["start"] if resp == RESP_SLVERR else kept["start"]
+        addr = h.fetches[fetched][1]
+        assert addr == h.ring_base + 64 * first, \
+            f"delay {delay}: first fetch at {addr:#x}, expected entry {first} (write response {resp})"
+        jobs.check_ok(kept)
+        if resp == RESP_OKAY:
+            landed += 1
+            assert h.record_at(skipped["record"]) is None, f"delay {delay}: the skipped job ran"
+        else:
+            jobs.check_ok(skipped)
+        dut._log.info("delay %d: HEAD write %s, first fetch at entry %d", delay,
+                      "taken" if resp == RESP_OKAY else "refused", first)
+    assert landed == 1, f"{landed} of the HEAD writes were taken, expected exactly one"
+    await finish(h, jobs, [], dut._log)

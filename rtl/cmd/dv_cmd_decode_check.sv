@@ -1,0 +1,416 @@
+// Descriptor field checks and footprint slots
+
+module dv_cmd_decode_check
+  import dv_pkg::*;
+  import dv_cmd_pkg::*;
+#(
+    parameter bit TRAINING = 1'b0
+) (
+    input logic [RING_LOG2_W-1:0] regs_dec_ring_log2,
+
+    // Stage 1 descriptor
+    input dv_desc_t                  desc_s1,
+    input logic     [RING_IDX_W-1:0] ring_index_s1,
+    input logic     [           1:0] resp_s1,
+
+    // Stage 2 fields and slots
+    output dv_cmd_info_t             info_next_s2,
+    output dv_cmd_slot_t [SLOTS-1:0] slot_next_s2
+);
+
+  // Bytes of one operand row as the array reads it, in whole 32-byte words
+  function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_row_bytes(input logic [15:0] elems,
+                                                              input dv_fmt_e fmt);
+    logic [SLOT_TAIL_W-1:0] blocks;
+    logic [SLOT_TAIL_W-1:0] bytes;
+    blocks = (SLOT_TAIL_W'(elems) + SLOT_TAIL_W'(31)) >> 5;
+    case (fmt)
+      FMT_E3M2, FMT_E2M3: bytes = (blocks << 4) + (blocks << 3);
+      FMT_E2M1: bytes = blocks << 4;
+      FMT_BF16: bytes = ((SLOT_TAIL_W'(elems) + SLOT_TAIL_W'(3)) >> 2) << 3;
+      default: bytes = blocks << 5;
+    endcase
+    return (bytes + SLOT_TAIL_W'(31)) & ~SLOT_TAIL_W'(31);
+  endfunction
+
+  // Bytes of one stored row of a transposed BF16 operand, in whole 32-byte words
+  function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_trans_bytes(input logic [15:0] elems);
+    return ((SLOT_TAIL_W'({elems, 1'b0}) + SLOT_TAIL_W'(31)) >> 5) << 5;
+  endfunction
+
+  // Bytes of packed MX elements of one quantizer row
+  function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_pack_bytes(input logic [15:0] elems,
+                                                               input dv_fmt_e fmt);
+    logic [SLOT_TAIL_W-1:0] blocks;
+    blocks = (SLOT_TAIL_W'(elems) + SLOT_TAIL_W'(31)) >> 5;
+    case (fmt)
+      FMT_E3M2, FMT_E2M3: return (blocks << 4) + (blocks << 3);
+      FMT_E2M1: return blocks << 4;
+      default: return blocks << 5;
+    endcase
+  endfunction
+
+  // One footprint slot
+  function automatic dv_cmd_slot_t dv_cmd_slot(
+      input logic rd, input logic wr, input logic mem, input logic [AXI_ADDR_W-1:0] base,
+      input logic [SLOT_COUNT_W-1:0] count, input logic [SLOT_STRIDE_W-1:0] stride,
+      input logic [SLOT_TAIL_W-1:0] tail);
+    dv_cmd_slot_t slot;
+    slot.rd = rd;
+    slot.wr = wr;
+    slot.mem = mem;
+    slot.pair = 1'b0;
+    slot.base = base;
+    slot.count = count;
+    slot.stride = stride;
+    slot.tail = tail;
+    return slot;
+  endfunction
+
+  // Format pairs the array takes
+  function automatic logic dv_cmd_pair_bad(input dv_fmt_e fmt_a, input dv_fmt_e fmt_b);
+    logic a_int;
+    logic b_int;
+    logic a_bf16;
+    logic b_bf16;
+    a_int  = (fmt_a == FMT_MXINT8);
+    b_int  = (fmt_b == FMT_MXINT8);
+    a_bf16 = (fmt_a == FMT_BF16);
+    b_bf16 = (fmt_b == FMT_BF16);
+    return (fmt_a > FMT_BF16) || (fmt_b > FMT_BF16) || (a_int != b_int) || (a_bf16 != b_bf16);
+  endfunction
+
+  // Each view of the descriptor reads only its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    dv_desc_hdr_t hdr;
+    dv_desc_job_t job;
+    dv_desc_signal_t sig;
+    dv_desc_wait_t wait_desc;
+    dv_desc_dma_t dma;
+    dv_desc_gemm_t gemm;
+    dv_desc_conv_t conv;
+    dv_desc_vec_t vec;
+    dv_desc_quant_t quant;
+    logic hdr_reserved;
+    logic hdr_signal;
+    logic is_load;
+    logic [15:0] conv_channels;
+    logic [15:0] quant_lines;
+    logic [15:0] quant_elems;
+    logic [SLOT_TAIL_W-1:0] vec_row_bytes;
+    logic [SLOT_TAIL_W-1:0] quant_blocks;
+    logic [JOB_LENGTH_W-1:0] ring_entries;
+
+    hdr = dv_desc_hdr_t'(desc_s1[31:0]);
+    job = dv_desc_job_t'(desc_s1);
+    sig = dv_desc_signal_t'(desc_s1);
+    wait_desc = dv_desc_wait_t'(desc_s1);
+    dma = dv_desc_dma_t'(desc_s1);
+    gemm = dv_desc_gemm_t'(desc_s1);
+    conv = dv_desc_conv_t'(desc_s1);
+    vec = dv_desc_vec_t'(desc_s1);
+    quant = dv_desc_quant_t'(desc_s1);
+    hdr_reserved = (hdr.reserved != '0) || (hdr.reserved_sem != '0);
+    hdr_signal = hdr.signal_en || (hdr.signal_sem != '0);
+    is_load = (hdr.opcode == OP_DMA_LD);
+    conv_channels = (hdr.opcode == OP_DWCONV) ? conv.c_in : conv.c_out;
+    quant_lines = quant.axis ? quant.cols : quant.rows;
+    quant_elems = quant.axis ? quant.rows : quant.cols;
+    vec_row_bytes = SLOT_TAIL_W'({vec.cols, 2'b00});
+    quant_blocks = (SLOT_TAIL_W'(quant_elems) + SLOT_TAIL_W'(31)) >> 5;
+    ring_entries = JOB_LENGTH_W'(1) << regs_dec_ring_log2;
+
+    info_next_s2 = '0;
+    slot_next_s2 = '0;
+    info_next_s2.desc = desc_s1;
+    info_next_s2.ring_index = ring_index_s1;
+    info_next_s2.resp = resp_s1;
+    info_next_s2.desc_class = CLASS_BAD;
+    info_next_s2.target = QUEUE_DMA;
+
+    case (hdr.opcode)
+      OP_JOB: begin
+        info_next_s2.desc_class = CLASS_JOB;
+        info_next_s2.chk.reserved = hdr_reserved || hdr_signal || hdr.irq || (job.reserved != '0);
+        info_next_s2.chk.align = (job.record_addr[5:0] != '0);
+        info_next_s2.chk.length = (job.length < JOB_LENGTH_W'(2)) || (job.length >= ring_entries);
+      end
+
+      OP_SIGNAL: begin
+        info_next_s2.desc_class   = CLASS_SIGNAL;
+        info_next_s2.chk.reserved = hdr_reserved || hdr_signal || (sig.reserved != '0);
+      end
+
+      OP_WAIT: begin
+        info_next_s2.desc_class = CLASS_WAIT;
+        info_next_s2.target = wait_desc.target_queue;
+        info_next_s2.chk.reserved = hdr_reserved || hdr_signal || hdr.irq ||
+            (wait_desc.reserved != '0) || (wait_desc.reserved_count != '0) ||
+            (wait_desc.reserved_sel != '0);
+        info_next_s2.chk.field = (wait_desc.target_queue == dv_queue_e'(2'd3));
+      end
+
+      OP_DMA_LD, OP_DMA_ST: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_DMA;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (dma.reserved != '0) ||
+            (dma.reserved_spm_plane != '0) || (dma.reserved_spm_row != '0) ||
+            (dma.reserved_bytes != '0) || (dma.reserved_spm != '0) || (dma.reserved_w1 != '0);
+        info_next_s2.chk.field = (dma.bytes == '0) || (dma.rows == '0) || (dma.planes == '0) ||
+            ((dma.rows > 16'd1) && (is_load ? (dma.spm_row_stride < dma.bytes) :
+                                              (dma.mem_row_stride < 32'(dma.bytes))));
+        info_next_s2.plane.en = (dma.planes > 16'd1);
+        info_next_s2.plane.mem = !is_load;
+        info_next_s2.plane.stride = is_load ? 32'(dma.spm_plane_stride) : dma.mem_plane_stride;
+        info_next_s2.plane.bytes = dma.bytes;
+        slot_next_s2[0] = dv_cmd_slot(
+          is_load,
+          !is_load,
+          1'b1,
+          dma.mem_addr,
+          dma.rows - 1'b1,
+          dma.mem_row_stride,
+          SLOT_TAIL_W'(dma.bytes)
+        );
+        slot_next_s2[0].pair = 1'b1;
+        slot_next_s2[1] =
+            dv_cmd_slot(1'b0, 1'b0, 1'b1, '0, dma.planes - 1'b1, dma.mem_plane_stride, '0);
+        slot_next_s2[2] = dv_cmd_slot(
+          !is_load,
+          is_load,
+          1'b0,
+          64'(dma.spm_addr),
+          dma.rows - 1'b1,
+          32'(dma.spm_row_stride),
+          SLOT_TAIL_W'(dma.bytes)
+        );
+        slot_next_s2[2].pair = 1'b1;
+        slot_next_s2[3] =
+            dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, dma.planes - 1'b1, 32'(dma.spm_plane_stride), '0);
+      end
+
+      OP_GEMM: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_ARRAY;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (gemm.reserved != '0) ||
+            (gemm.reserved_out_pitch != '0) || (gemm.reserved_b_pitch != '0) ||
+            (gemm.reserved_a_pitch != '0) || (gemm.reserved_out != '0) ||
+            (gemm.reserved_b_scale != '0) || (gemm.reserved_b != '0) ||
+            (gemm.reserved_a_scale != '0) || (gemm.reserved_a != '0) ||
+            (gemm.reserved_k != '0) || (gemm.reserved_mode != '0) ||
+            (gemm.reserved_out_kind != '0);
+        info_next_s2.chk.training = !TRAINING && ((gemm.out_kind == OUT_MEM) ||
+            (gemm.fmt_a == FMT_BF16) || (gemm.fmt_b == FMT_BF16) || gemm.trans_a || gemm.trans_b);
+        info_next_s2.chk.format = dv_cmd_pair_bad(gemm.fmt_a, gemm.fmt_b) || (
+            gemm.trans_a && (gemm.fmt_a != FMT_BF16)) || (gemm.trans_b && (gemm.fmt_b != FMT_BF16));
+        info_next_s2.chk.field = (gemm.m == '0) || (gemm.n == '0) || (gemm.k == '0) ||
+            (gemm.panel == '0) ||
+            ((gemm.m > 16'd1) && (22'(gemm.out_pitch) < {4'd0, gemm.n, 2'b00}));
+        info_next_s2.chk.align = (gemm.a_addr[4:0] != '0) || (gemm.b_addr[4:0] != '0) ||
+            (gemm.out_addr[4:0] != '0) || (gemm.a_pitch[4:0] != '0) ||
+            (gemm.b_pitch[4:0] != '0) || (gemm.out_pitch[4:0] != '0) ||
+            ((gemm.out_kind == OUT_MEM) && (gemm.out_mem_addr[4:0] != '0));
+
+        // A transposed operand is read as K stored rows of M or N elements
+        slot_next_s2[0] = dv_cmd_slot(
+          1'b1,
+          1'b0,
+          1'b0,
+          64'(gemm.a_addr),
+          gemm.trans_a ? gemm.k - 1'b1 : gemm.m - 1'b1,
+          32'(gemm.a_pitch),
+          gemm.trans_a ? dv_cmd_trans_bytes(
+            gemm.m
+          ) : dv_cmd_row_bytes(
+            gemm.k, gemm.fmt_a)
+        );
+        slot_next_s2[1] = dv_cmd_slot(
+          gemm.fmt_a != FMT_BF16,
+          1'b0,
+          1'b0,
+          64'(gemm.a_scale_addr),
+          gemm.m - 1'b1,
+          32'(gemm.a_scale_pitch),
+          (SLOT_TAIL_W'(gemm.k) + SLOT_TAIL_W'(31)) >> 5
+        );
+        slot_next_s2[2] = dv_cmd_slot(
+          1'b1,
+          1'b0,
+          1'b0,
+          64'(gemm.b_addr),
+          gemm.trans_b ? gemm.k - 1'b1 : gemm.n - 1'b1,
+          32'(gemm.b_pitch),
+          gemm.trans_b ? dv_cmd_trans_bytes(
+            gemm.n
+          ) : dv_cmd_row_bytes(
+            gemm.k, gemm.fmt_b)
+        );
+        slot_next_s2[3] = dv_cmd_slot(
+          gemm.fmt_b != FMT_BF16,
+          1'b0,
+          1'b0,
+          64'(gemm.b_scale_addr),
+          gemm.n - 1'b1,
+          32'(gemm.b_scale_pitch),
+          (SLOT_TAIL_W'(gemm.k) + SLOT_TAIL_W'(31)) >> 5
+        );
+        slot_next_s2[4] = dv_cmd_slot(
+          1'b0,
+          1'b1,
+          gemm.out_kind == OUT_MEM,
+          (gemm.out_kind == OUT_MEM) ? gemm.out_mem_addr : 64'(gemm.out_addr),
+          gemm.m - 1'b1,
+          32'(gemm.out_pitch),
+          SLOT_TAIL_W'({
+            gemm.n, 2'b00
+          })
+        );
+        slot_next_s2[5] = dv_cmd_slot(
+          gemm.acc == ACC_LOAD,
+          1'b0,
+          1'b0,
+          64'(gemm.out_addr),
+          gemm.m - 1'b1,
+          32'(gemm.out_pitch),
+          SLOT_TAIL_W'({
+            gemm.n, 2'b00
+          })
+        );
+      end
+
+      OP_CONV, OP_DWCONV: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_ARRAY;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq ||
+            (conv.reserved_out_pitch != '0) || (conv.reserved_w_pitch != '0) ||
+            (conv.reserved_pixel_pitch != '0) || (conv.reserved_out != '0) ||
+            (conv.reserved_w_scale != '0) || (conv.reserved_w != '0) ||
+            (conv.reserved_ifm_scale != '0) || (conv.reserved_ifm != '0) ||
+            conv.reserved_pad || conv.reserved_stride ||
+            conv.reserved_kernel_w || conv.reserved_kernel_h ||
+            (conv.reserved_panel != '0) || (conv.reserved_out_kind != '0);
+        info_next_s2.chk.training = !TRAINING && ((conv.out_kind == OUT_MEM) ||
+            (conv.fmt_a == FMT_BF16) || (conv.fmt_b == FMT_BF16));
+        info_next_s2.chk.format = dv_cmd_pair_bad(conv.fmt_a, conv.fmt_b);
+        info_next_s2.chk.field = (conv.c_in == '0) || (conv.c_out == '0) ||
+            ((hdr.opcode == OP_DWCONV) && (conv.c_out != conv.c_in)) || (conv.in_h == '0) ||
+            (conv.in_w == '0) || (conv.out_h == '0) || (conv.out_w == '0) ||
+            (conv.stride_m1 > 3'd3) || (conv.kernel_h_m1 > 3'd6) || (conv.kernel_w_m1 > 3'd6) ||
+            (((conv.out_h > 16'd1) || (conv.out_w > 16'd1)) &&
+             (22'(conv.out_pitch) < {4'd0, conv_channels, 2'b00}));
+        info_next_s2.chk.align = (conv.ifm_addr[4:0] != '0) || (conv.w_addr[4:0] != '0) ||
+            (conv.out_addr[4:0] != '0) || (conv.pixel_pitch[4:0] != '0) ||
+            (conv.w_pitch[4:0] != '0) || (conv.out_pitch[4:0] != '0) ||
+            ((conv.out_kind == OUT_MEM) && (conv.out_mem_addr[4:0] != '0));
+        info_next_s2.whole = 1'b1;
+
+        // The results in system memory span every output pixel, which the pixel path counts
+        info_next_s2.pixels = (conv.out_kind == OUT_MEM);
+        slot_next_s2[PIXEL_SLOT] = dv_cmd_slot(
+          1'b0,
+          conv.out_kind == OUT_MEM,
+          1'b1,
+          conv.out_mem_addr,
+          '0,
+          '0,
+          SLOT_TAIL_W'({
+            conv_channels, 2'b00
+          })
+        );
+      end
+
+      OP_VEC: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_VQ;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (vec.reserved != '0) ||
+            (vec.reserved_res_pitch != '0) || (vec.reserved_dst_pitch != '0) ||
+            (vec.reserved_src_pitch != '0) || (vec.reserved_bias != '0) ||
+            (vec.reserved_scale != '0) || (vec.reserved_res != '0) ||
+            (vec.reserved_dst != '0) || (vec.reserved_src != '0) ||
+            (vec.reserved_mode != '0) || (vec.reserved_ops != '0);
+        info_next_s2.chk.field = (vec.rows == '0) || (vec.cols == '0) ||
+            (vec.ops.relu && vec.ops.gelu) || (vec.flag_mode == dv_flag_mode_e'(2'd3)) ||
+            ((vec.rows > 16'd1) && (22'(vec.dst_pitch) < {4'd0, vec.cols, 2'b00}));
+        info_next_s2.chk.align = (vec.src_addr[4:0] != '0) || (vec.dst_addr[4:0] != '0) ||
+            (vec.src_pitch[4:0] != '0) || (vec.dst_pitch[4:0] != '0) ||
+            (vec.ops.scale && (vec.scale_addr[4:0] != '0)) ||
+            (vec.ops.bias && (vec.bias_addr[4:0] != '0)) ||
+            (vec.ops.residual && ((vec.res_addr[4:0] != '0) || (vec.res_pitch[4:0] != '0)));
+        slot_next_s2[0] = dv_cmd_slot(1'b1, 1'b0, 1'b0, 64'(vec.src_addr), vec.rows - 1'b1,
+                                      32'(vec.src_pitch), vec_row_bytes);
+        slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b1, 1'b0, 64'(vec.dst_addr), vec.rows - 1'b1,
+                                      32'(vec.dst_pitch), vec_row_bytes);
+        slot_next_s2[2] = dv_cmd_slot(
+          vec.ops.residual,
+          1'b0,
+          1'b0,
+          64'(vec.res_addr),
+          vec.rows - 1'b1,
+          32'(vec.res_pitch),
+          vec_row_bytes
+        );
+        slot_next_s2[3] =
+            dv_cmd_slot(vec.ops.scale, 1'b0, 1'b0, 64'(vec.scale_addr), '0, '0, vec_row_bytes);
+        slot_next_s2[4] =
+            dv_cmd_slot(vec.ops.bias, 1'b0, 1'b0, 64'(vec.bias_addr), '0, '0, vec_row_bytes);
+      end
+
+      OP_QUANT: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_VQ;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (quant.reserved != '0) ||
+            (quant.reserved_scale_pitch != '0) || (quant.reserved_dst_pitch != '0) ||
+            (quant.reserved_src_pitch != '0) || (quant.reserved_scale != '0) ||
+            (quant.reserved_dst != '0) || (quant.reserved_src != '0) ||
+            (quant.reserved_mode != '0) || (quant.reserved_round != '0);
+        info_next_s2.chk.training = !TRAINING && ((quant.axis == AXIS_COL) ||
+            (quant.round == ROUND_SR));
+        info_next_s2.chk.format = (quant.fmt > FMT_E2M1);
+        info_next_s2.chk.field = (quant.rows == '0) || (quant.cols == '0) ||
+            (quant.flag_mode == dv_flag_mode_e'(2'd3)) ||
+            ((quant_lines > 16'd1) &&
+             ((SLOT_TAIL_W'(quant.dst_pitch) < dv_cmd_pack_bytes(quant_elems, quant.fmt)) ||
+            (SLOT_TAIL_W'(quant.scale_pitch) < quant_blocks)));
+        info_next_s2.chk.align = (quant.src_addr[4:0] != '0) || (quant.src_pitch[4:0] != '0) ||
+            (quant.dst_addr[4:0] != '0) || (quant.dst_pitch[4:0] != '0);
+        slot_next_s2[0] = dv_cmd_slot(
+          1'b1,
+          1'b0,
+          1'b0,
+          64'(quant.src_addr),
+          quant.rows - 1'b1,
+          32'(quant.src_pitch),
+          SLOT_TAIL_W'({
+            quant.cols, 2'b00
+          })
+        );
+        slot_next_s2[1] = dv_cmd_slot(
+          1'b0,
+          1'b1,
+          1'b0,
+          64'(quant.dst_addr),
+          quant_lines - 1'b1,
+          32'(quant.dst_pitch),
+          dv_cmd_pack_bytes(
+            quant_elems, quant.fmt)
+        );
+        slot_next_s2[2] = dv_cmd_slot(
+          1'b0,
+          1'b1,
+          1'b0,
+          64'(quant.scale_addr),
+          quant_lines - 1'b1,
+          32'(quant.scale_pitch),
+          quant_blocks
+        );
+      end
+
+      default: begin
+        info_next_s2.chk.opcode = 1'b1;
+      end
+    endcase
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
