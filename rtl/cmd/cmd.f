@@ -4,6 +4,7 @@ rtl/cmd/dv_cmd_queue.sv
 rtl/cmd/dv_cmd_fetch.sv
 rtl/cmd/dv_cmd_decode_check.sv
 rtl/cmd/dv_cmd_decode_pixels.sv
+rtl/cmd/dv_cmd_decode_input.sv
 rtl/cmd/dv_cmd_decode_span.sv
 rtl/cmd/dv_cmd_decode_result.sv
 rtl/cmd/dv_cmd_decode.sv

@@ -79,6 +79,7 @@ module dv_cmd_decode
   dv_cmd_info_t info_s8;
   logic [SLOT_SPAN_W-1:0] pixels_span_s6;
   dv_cmd_range_t [SLOTS-1:0] range_s8;
+  dv_cmd_range_t [INPUT_RANGES-1:0] input_range_s8;
   logic [SLOT_PROD_W:0] row_ext_s8;
 
   // Stage 9: result
@@ -185,6 +186,20 @@ module dv_cmd_decode
       .pixels_span_s6(pixels_span_s6)
   );
 
+  // Stages 2 to 8: input pixels and scales of a convolution
+  dv_cmd_decode_input u_input (
+      .clk(clk),
+      .load_s2(load_s2),
+      .load_s3(load_s3),
+      .load_s4(load_s4),
+      .load_s5(load_s5),
+      .load_s6(load_s6),
+      .load_s7(load_s7),
+      .load_s8(load_s8),
+      .desc_s1(desc_s1),
+      .input_range_s8(input_range_s8)
+  );
+
   // Stages 3 to 8: last byte of every range
   dv_cmd_decode_span u_span (
       .clk(clk),
@@ -210,6 +225,7 @@ module dv_cmd_decode
   ) u_result (
       .info_s8(info_s8),
       .range_s8(range_s8),
+      .input_range_s8(input_range_s8),
       .row_ext_s8(row_ext_s8),
       .entry_next_s9(entry_next_s9)
   );

@@ -96,6 +96,11 @@ module dv_cmd_decode_check
     logic hdr_signal;
     logic is_load;
     logic [15:0] conv_channels;
+    logic depthwise;
+    logic [5:0] taps_m1;
+    logic [15:0] conv_rows_m1;
+    logic [11:0] conv_blocks;
+    logic [SLOT_TAIL_W-1:0] weight_bytes;
     logic [15:0] quant_lines;
     logic [15:0] quant_elems;
     logic [SLOT_TAIL_W-1:0] vec_row_bytes;
@@ -114,7 +119,12 @@ module dv_cmd_decode_check
     hdr_reserved = (hdr.reserved != '0) || (hdr.reserved_sem != '0);
     hdr_signal = hdr.signal_en || (hdr.signal_sem != '0);
     is_load = (hdr.opcode == OP_DMA_LD);
-    conv_channels = (hdr.opcode == OP_DWCONV) ? conv.c_in : conv.c_out;
+    depthwise = (hdr.opcode == OP_DWCONV);
+    conv_channels = depthwise ? conv.c_in : conv.c_out;
+    taps_m1 = (6'(conv.kernel_h_m1) + 6'd1) * (6'(conv.kernel_w_m1) + 6'd1) - 6'd1;
+    conv_rows_m1 = depthwise ? 16'(taps_m1) : conv.c_out - 16'd1;
+    conv_blocks = 12'((17'(conv.c_in) + 17'd31) >> 5);
+    weight_bytes = dv_cmd_tap_bytes(conv_blocks, conv.fmt_b);
     quant_lines = quant.axis ? quant.cols : quant.rows;
     quant_elems = quant.axis ? quant.rows : quant.cols;
     vec_row_bytes = SLOT_TAIL_W'({vec.cols, 2'b00});
@@ -303,15 +313,42 @@ module dv_cmd_decode_check
             (conv.out_addr[4:0] != '0) || (conv.pixel_pitch[4:0] != '0) ||
             (conv.w_pitch[4:0] != '0) || (conv.out_pitch[4:0] != '0) ||
             ((conv.out_kind == OUT_MEM) && (conv.out_mem_addr[4:0] != '0));
-        info_next_s2.whole = 1'b1;
 
-        // The results in system memory span every output pixel, which the pixel path counts
-        info_next_s2.pixels = (conv.out_kind == OUT_MEM);
+        // Weights and scales; a CONV row adds the product of its taps through the paired slot
+        slot_next_s2[0] = dv_cmd_slot(1'b1, 1'b0, 1'b0, 64'(conv.w_addr), conv_rows_m1,
+                                      32'(conv.w_pitch), weight_bytes);
+        slot_next_s2[0].pair = !depthwise;
+        slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, 16'(taps_m1), 32'(weight_bytes), '0);
+        slot_next_s2[2] = dv_cmd_slot(
+          conv.fmt_b != FMT_BF16,
+          1'b0,
+          1'b0,
+          64'(conv.w_scale_addr),
+          conv_rows_m1,
+          32'(conv.w_scale_pitch),
+          SLOT_TAIL_W'(conv_blocks)
+        );
+        slot_next_s2[2].pair = !depthwise;
+        slot_next_s2[3] = dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, 16'(taps_m1), 32'(conv_blocks), '0);
+
+        // Results and partial sums span every output pixel, which the pixel path counts
+        info_next_s2.pixels = 1'b1;
         slot_next_s2[PIXEL_SLOT] = dv_cmd_slot(
           1'b0,
-          conv.out_kind == OUT_MEM,
           1'b1,
-          conv.out_mem_addr,
+          conv.out_kind == OUT_MEM,
+          (conv.out_kind == OUT_MEM) ? conv.out_mem_addr : 64'(conv.out_addr),
+          '0,
+          '0,
+          SLOT_TAIL_W'({
+            conv_channels, 2'b00
+          })
+        );
+        slot_next_s2[PARTIAL_SLOT] = dv_cmd_slot(
+          conv.acc == ACC_LOAD,
+          1'b0,
+          1'b0,
+          64'(conv.out_addr),
           '0,
           '0,
           SLOT_TAIL_W'({

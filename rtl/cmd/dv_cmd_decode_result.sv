@@ -12,72 +12,79 @@ module dv_cmd_decode_result
 ) (
     // The pixel flag has done its work in the range stages
     /* verilator lint_off UNUSEDSIGNAL */
-    input dv_cmd_info_t                  info_s8,
+    input dv_cmd_info_t                     info_s8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input dv_cmd_range_t [    SLOTS-1:0] range_s8,
-    input logic          [SLOT_PROD_W:0] row_ext_s8,
+    input dv_cmd_range_t [       SLOTS-1:0] range_s8,
+    input dv_cmd_range_t [INPUT_RANGES-1:0] input_range_s8,
+    input logic          [   SLOT_PROD_W:0] row_ext_s8,
 
     output dv_cmd_dec_t entry_next_s9
 );
 
   localparam logic [SLOT_HI_W-1:0] SPM_SIZE = SLOT_HI_W'(BANKS * BANK_WORDS * SPM_WORD_BYTES);
   localparam logic [SPM_ADDR_W-1:0] SPM_TOP = SPM_ADDR_W'(BANKS * BANK_WORDS * SPM_WORD_BYTES - 1);
+  localparam int unsigned RANGES = SLOTS + INPUT_RANGES;
 
-  // Smallest and largest of the six slot addresses. Every pair is compared at once and the
+  // Smallest and largest of the range addresses. Every pair is compared at once and the
   // values that no other one beats are ORed together, since such values are all equal;
   // this keeps one compare deep where a tree of pairs would be three.
-  function automatic logic [SPM_ADDR_W-1:0] dv_cmd_min6(
-      input logic [SLOTS-1:0][SPM_ADDR_W-1:0] value);
-    logic [SLOTS-1:0] least;
+  function automatic logic [SPM_ADDR_W-1:0] dv_cmd_min(
+      input logic [RANGES-1:0][SPM_ADDR_W-1:0] value);
+    logic [RANGES-1:0] least;
     logic [SPM_ADDR_W-1:0] result;
     least  = '1;
     result = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      for (int j = 0; j < SLOTS; j++) begin
+    for (int i = 0; i < RANGES; i++) begin
+      for (int j = 0; j < RANGES; j++) begin
         if ((j != i) && (value[j] < value[i])) least[i] = 1'b0;
       end
     end
-    for (int i = 0; i < SLOTS; i++) begin
+    for (int i = 0; i < RANGES; i++) begin
       if (least[i]) result = result | value[i];
     end
     return result;
   endfunction
 
-  function automatic logic [SPM_ADDR_W-1:0] dv_cmd_max6(
-      input logic [SLOTS-1:0][SPM_ADDR_W-1:0] value);
-    logic [SLOTS-1:0] most;
+  function automatic logic [SPM_ADDR_W-1:0] dv_cmd_max(
+      input logic [RANGES-1:0][SPM_ADDR_W-1:0] value);
+    logic [RANGES-1:0] most;
     logic [SPM_ADDR_W-1:0] result;
     most   = '1;
     result = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      for (int j = 0; j < SLOTS; j++) begin
+    for (int i = 0; i < RANGES; i++) begin
+      for (int j = 0; j < RANGES; j++) begin
         if ((j != i) && (value[j] > value[i])) most[i] = 1'b0;
       end
     end
-    for (int i = 0; i < SLOTS; i++) begin
+    for (int i = 0; i < RANGES; i++) begin
       if (most[i]) result = result | value[i];
     end
     return result;
   endfunction
 
+  // Slot ranges first, then the convolution input ranges
+  dv_cmd_range_t [RANGES-1:0] ranges;
+
+  assign ranges = {input_range_s8, range_s8};
+
   always_comb begin
     logic bound_bad;
-    logic [SLOTS-1:0][SPM_ADDR_W-1:0] rd_lo;
-    logic [SLOTS-1:0][SPM_ADDR_W-1:0] rd_hi;
-    logic [SLOTS-1:0][SPM_ADDR_W-1:0] wr_lo;
-    logic [SLOTS-1:0][SPM_ADDR_W-1:0] wr_hi;
+    logic [RANGES-1:0][SPM_ADDR_W-1:0] rd_lo;
+    logic [RANGES-1:0][SPM_ADDR_W-1:0] rd_hi;
+    logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_lo;
+    logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_hi;
     logic plane_bad;
     dv_cmd_chk_t chk;
     dv_footprint_t fp;
 
     // Check every range against its space
     bound_bad = 1'b0;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (range_s8[k].rd || range_s8[k].wr) begin
-        if (range_s8[k].mem) begin
-          bound_bad = bound_bad || (range_s8[k].hi[SLOT_HI_W-1:AXI_ADDR_W] != '0);
+    for (int k = 0; k < RANGES; k++) begin
+      if (ranges[k].rd || ranges[k].wr) begin
+        if (ranges[k].mem) begin
+          bound_bad = bound_bad || (ranges[k].hi[SLOT_HI_W-1:AXI_ADDR_W] != '0);
         end else begin
-          bound_bad = bound_bad || (range_s8[k].hi >= SPM_SIZE);
+          bound_bad = bound_bad || (ranges[k].hi >= SPM_SIZE);
         end
       end
     end
@@ -85,36 +92,26 @@ module dv_cmd_decode_result
 
     // Union of the scratchpad ranges on each side
     fp = '0;
-    for (int k = 0; k < SLOTS; k++) begin
+    for (int k = 0; k < RANGES; k++) begin
       rd_lo[k] = SPM_TOP;
       rd_hi[k] = '0;
       wr_lo[k] = SPM_TOP;
       wr_hi[k] = '0;
-      if (range_s8[k].rd && !range_s8[k].mem) begin
+      if (ranges[k].rd && !ranges[k].mem) begin
         fp.spm_rd_en = 1'b1;
-        rd_lo[k] = range_s8[k].base[SPM_ADDR_W-1:0];
-        rd_hi[k] = range_s8[k].hi[SPM_ADDR_W-1:0];
+        rd_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
+        rd_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
       end
-      if (range_s8[k].wr && !range_s8[k].mem) begin
+      if (ranges[k].wr && !ranges[k].mem) begin
         fp.spm_wr_en = 1'b1;
-        wr_lo[k] = range_s8[k].base[SPM_ADDR_W-1:0];
-        wr_hi[k] = range_s8[k].hi[SPM_ADDR_W-1:0];
+        wr_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
+        wr_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
       end
     end
-    fp.spm_rd_lo = dv_cmd_min6(rd_lo);
-    fp.spm_rd_hi = dv_cmd_max6(rd_hi);
-    fp.spm_wr_lo = dv_cmd_min6(wr_lo);
-    fp.spm_wr_hi = dv_cmd_max6(wr_hi);
-
-    // Convolutions claim the whole scratchpad
-    if (info_s8.whole) begin
-      fp.spm_rd_en = 1'b1;
-      fp.spm_rd_lo = '0;
-      fp.spm_rd_hi = SPM_TOP;
-      fp.spm_wr_en = 1'b1;
-      fp.spm_wr_lo = '0;
-      fp.spm_wr_hi = SPM_TOP;
-    end
+    fp.spm_rd_lo = dv_cmd_min(rd_lo);
+    fp.spm_rd_hi = dv_cmd_max(rd_hi);
+    fp.spm_wr_lo = dv_cmd_min(wr_lo);
+    fp.spm_wr_hi = dv_cmd_max(wr_hi);
 
     // System memory ranges come from slot 0 (DMA) or slot 4 (array results)
     if (range_s8[0].mem && range_s8[0].rd) begin

@@ -171,7 +171,7 @@ module dv_cmd_decode_span
       head_s7 <= head_s6;
       base_hi_s7 <= base_hi_s6;
       for (int k = 0; k < SLOTS; k++) begin
-        if ((k == PIXEL_SLOT) && pixels_s6) begin
+        if (((k == PIXEL_SLOT) || (k == PARTIAL_SLOT)) && pixels_s6) begin
           end_lo_s7[k]  <= (WORD_W + 1)'(base_lo_s6[k]) + (WORD_W + 1)'(pixels_span_s6[WORD_W-1:0]);
           span_hi_s7[k] <= pixels_span_s6[SLOT_SPAN_W-1:WORD_W];
         end else begin

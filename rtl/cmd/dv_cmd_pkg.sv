@@ -29,6 +29,20 @@ package dv_cmd_pkg;
   localparam int unsigned SLOT_HI_W = AXI_ADDR_W + 2;
   localparam int unsigned SLOT_SPAN_W = 53;
   localparam int unsigned PIXEL_SLOT = 4;
+  localparam int unsigned PARTIAL_SLOT = 5;
+  localparam int unsigned INPUT_RANGES = 2;
+
+  // Bytes of one convolution pixel or tap as read, in whole 32-byte words
+  function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_tap_bytes(input logic [11:0] blocks,
+                                                              input dv_fmt_e fmt);
+    case (fmt)
+      FMT_E3M2, FMT_E2M3:
+      return ((SLOT_TAIL_W'(blocks) * SLOT_TAIL_W'(3) + SLOT_TAIL_W'(3)) >> 2) << 5;
+      FMT_E2M1: return ((SLOT_TAIL_W'(blocks) + SLOT_TAIL_W'(1)) >> 1) << 5;
+      FMT_BF16: return SLOT_TAIL_W'(blocks) << 6;
+      default: return SLOT_TAIL_W'(blocks) << 5;
+    endcase
+  endfunction
 
   // Descriptor class at dispatch
   typedef enum logic [2:0] {
@@ -78,7 +92,6 @@ package dv_cmd_pkg;
     dv_cmd_class_e         desc_class;
     dv_queue_e             target;
     dv_cmd_chk_t           chk;
-    logic                  whole;
     logic                  pixels;
     dv_cmd_plane_chk_t     plane;
   } dv_cmd_info_t;

@@ -116,6 +116,41 @@ def gemm_row_read(fmt, k):
     return 32 * ceil_div(ceil_div(k, 32) * block_bytes[fmt], 32)
 
 
+def conv_tap_bytes(fmt, blocks):
+    """Bytes the array reads from one input pixel or weight tap, in whole 32-byte words."""
+    block_bytes = {0: 32, 1: 32, 2: 32, 3: 24, 4: 24, 5: 16, 6: 64}
+    return 32 * ceil_div(blocks * block_bytes[fmt], 32)
+
+
+def conv_ranges(desc):
+    """Scratchpad (lo, hi) of every CONV or DWCONV range, from its base address to the last byte
+    of its highest row read; None for a range that is not read."""
+    depthwise = desc.opcode == enc.OP_DWCONV
+    blocks = ceil_div(desc.c_in, 32)
+    taps = (desc.kernel_h_m1 + 1) * (desc.kernel_w_m1 + 1)
+    pixel_bytes = conv_tap_bytes(desc.fmt_a, blocks)
+    tap_bytes = conv_tap_bytes(desc.fmt_b, blocks)
+    ranges = dict.fromkeys(("ifm", "ifm_scale", "w", "w_scale", "out"))
+    source = model_conv.source_pixels(desc)
+    if (source >= 0).any():
+        top = int(source.max())
+        ranges["ifm"] = (desc.ifm_addr, desc.ifm_addr + top * desc.pixel_pitch + pixel_bytes - 1)
+        if desc.fmt_a != 6:
+            ranges["ifm_scale"] = (desc.ifm_scale_addr, desc.ifm_scale_addr + top * desc.ifm_scale_pitch + blocks - 1)
+    if depthwise:
+        w_last = (taps - 1) * desc.w_pitch + tap_bytes - 1
+        s_last = (taps - 1) * desc.w_scale_pitch + blocks - 1
+    else:
+        w_last = (desc.c_out - 1) * desc.w_pitch + taps * tap_bytes - 1
+        s_last = (desc.c_out - 1) * desc.w_scale_pitch + taps * blocks - 1
+    ranges["w"] = (desc.w_addr, desc.w_addr + w_last)
+    if desc.fmt_b != 6:
+        ranges["w_scale"] = (desc.w_scale_addr, desc.w_scale_addr + s_last)
+    channels = desc.c_in if depthwise else desc.c_out
+    ranges["out"] = (desc.out_addr, desc.out_addr + (desc.out_h * desc.out_w - 1) * desc.out_pitch + 4 * channels - 1)
+    return ranges
+
+
 def footprint(desc):
     """Read and write ranges (space, lo, hi) of a descriptor, from the specification."""
     reads = []
@@ -161,13 +196,17 @@ def footprint(desc):
         else:
             writes.append(("spm", desc.out_addr, desc.out_addr + c_last))
     elif op in (enc.OP_CONV, enc.OP_DWCONV):
-        # A convolution claims the whole scratchpad on both sides
-        reads.append(("spm", 0, SPM_BYTES - 1))
-        writes.append(("spm", 0, SPM_BYTES - 1))
+        ranges = conv_ranges(desc)
+        for name in ("ifm", "ifm_scale", "w", "w_scale"):
+            if ranges[name] is not None:
+                reads.append(("spm",) + ranges[name])
+        if desc.acc:
+            reads.append(("spm",) + ranges["out"])
         if desc.out_kind:
-            channels = desc.c_in if op == enc.OP_DWCONV else desc.c_out
-            last = (desc.out_h * desc.out_w - 1) * desc.out_pitch + 4 * channels - 1
-            writes.append(("mem", desc.out_mem_addr, desc.out_mem_addr + last))
+            lo, hi = ranges["out"]
+            writes.append(("mem", desc.out_mem_addr, desc.out_mem_addr + hi - lo))
+        else:
+            writes.append(("spm",) + ranges["out"])
     elif op == enc.OP_VEC:
         row = 4 * desc.cols
         reads.append(("spm", desc.src_addr, desc.src_addr + (desc.rows - 1) * desc.src_pitch + row - 1))

@@ -235,6 +235,53 @@ cmd_latency_DIR := dv/tests/cmd
 cmd_latency_TESTCASE := \.cmd_latency$$
 cmd_latency_SEED := 24
 
+TESTS += cmd_conv_bounds
+cmd_conv_bounds_KIND := cocotb
+cmd_conv_bounds_TOP := dv_cmd_tb
+cmd_conv_bounds_FILES := $(CMD_TEST_FILES)
+cmd_conv_bounds_MODULE := test_cmd
+cmd_conv_bounds_DIR := dv/tests/cmd
+cmd_conv_bounds_TESTCASE := \.cmd_conv_bounds$$
+cmd_conv_bounds_SEED := 26
+
+TESTS += cmd_conv_bounds_training
+cmd_conv_bounds_training_KIND := cocotb
+cmd_conv_bounds_training_TOP := dv_cmd_tb
+cmd_conv_bounds_training_FILES := $(CMD_TEST_FILES)
+cmd_conv_bounds_training_MODULE := test_cmd
+cmd_conv_bounds_training_DIR := dv/tests/cmd
+cmd_conv_bounds_training_TESTCASE := \.cmd_conv_bounds$$
+cmd_conv_bounds_training_PARAMS := TRAINING=1
+cmd_conv_bounds_training_SEED := 27
+
+TESTS += cmd_conv_bounds_random
+cmd_conv_bounds_random_KIND := cocotb
+cmd_conv_bounds_random_TOP := dv_cmd_tb
+cmd_conv_bounds_random_FILES := $(CMD_TEST_FILES)
+cmd_conv_bounds_random_MODULE := test_cmd
+cmd_conv_bounds_random_DIR := dv/tests/cmd
+cmd_conv_bounds_random_TESTCASE := \.cmd_conv_bounds_random$$
+cmd_conv_bounds_random_SEED := 28
+
+TESTS += cmd_conv_bounds_random_training
+cmd_conv_bounds_random_training_KIND := cocotb
+cmd_conv_bounds_random_training_TOP := dv_cmd_tb
+cmd_conv_bounds_random_training_FILES := $(CMD_TEST_FILES)
+cmd_conv_bounds_random_training_MODULE := test_cmd
+cmd_conv_bounds_random_training_DIR := dv/tests/cmd
+cmd_conv_bounds_random_training_TESTCASE := \.cmd_conv_bounds_random$$
+cmd_conv_bounds_random_training_PARAMS := TRAINING=1
+cmd_conv_bounds_random_training_SEED := 29
+
+TESTS += cmd_conv_footprint
+cmd_conv_footprint_KIND := cocotb
+cmd_conv_footprint_TOP := dv_cmd_tb
+cmd_conv_footprint_FILES := $(CMD_TEST_FILES)
+cmd_conv_footprint_MODULE := test_cmd
+cmd_conv_footprint_DIR := dv/tests/cmd
+cmd_conv_footprint_TESTCASE := \.cmd_conv_footprint$$
+cmd_conv_footprint_SEED := 30
+
 # Every command processor and register test in one run, for the mutant rows
 TESTS += cmd_all
 cmd_all_KIND := cocotb

@@ -1,11 +1,15 @@
 """Command processor tests: jobs, queues, semaphores, footprints, aborts and halts"""
 
+import os
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from cmd_env import (ERR, IRQ_JOB_DONE, IRQ_JOB_ERROR, IRQ_RECORD_ERROR, IRQ_RING_HALT, REG, RESP_DECERR,
-                     RESP_OKAY, RESP_SLVERR, Harness, Jobs, check_hazards, check_semaphores, check_with_model, desc_int,
-                     dma_ld, dma_st, enc, entry_footprint, gemm, model_check, spec_footprint, vec, wait)
+                     RESP_OKAY, RESP_SLVERR, Harness, Jobs, check_hazards, check_semaphores, check_with_model, conv_ranges,
+                     conv_tap_bytes, desc_int, dma_ld, dma_st, enc, entry_footprint, gemm, model_check, spec_footprint,
+                     vec, wait)
 
 RING_BASE = 0x1_0000_0F00
 SPM_A = 0x00000
@@ -650,9 +654,6 @@ async def cmd_flags_and_formats(dut):
     await h.doorbell()
     await h.wait_head(jobs.end(job))
     jobs.check_ok(job, flags=0x7)
-    arr = jobs.issued_of(job, 1)
-    assert arr[1]["issue"] > arr[0]["done"] and arr[2]["issue"] > arr[1]["done"], \
-        "CONV did not wait for the whole array queue"
     await finish(h, jobs, [job], dut._log)
 
 
@@ -886,3 +887,252 @@ async def cmd_head_restart(dut):
                       "taken" if resp == RESP_OKAY else "refused", first)
     assert landed == 1, f"{landed} of the HEAD writes were taken, expected exactly one"
     await finish(h, jobs, [], dut._log)
+
+
+SPM_TOP = 1 << 20
+
+
+def conv(cls=enc.Conv, **fields):
+    """A 3x3 CONV or DWCONV over an 8x8 input of 32 E4M3 channels, with fields overridden."""
+    desc = dict(fmt_a=2, fmt_b=2, out_kind=0, acc=0, kernel_h_m1=2, kernel_w_m1=2, stride_m1=0, pad=1, c_in=32,
+                c_out=8, in_h=8, in_w=8, out_h=8, out_w=8, ifm_addr=0x10000, ifm_scale_addr=0x18000,
+                w_addr=0x20000, w_scale_addr=0x28000, out_addr=0x30000, pixel_pitch=32, w_pitch=288,
+                out_pitch=32, ifm_scale_pitch=1, w_scale_pitch=9, out_mem_addr=0x2_0000_0000)
+    if cls is enc.DwConv:
+        desc.update(c_out=32, w_pitch=32, w_scale_pitch=1, out_pitch=128)
+    desc.update(fields)
+    return cls(**desc)
+
+
+def square(size, out, kernel, stride, pad, **fields):
+    return dict(in_h=size, in_w=size, out_h=out, out_w=out, kernel_h_m1=kernel - 1, kernel_w_m1=kernel - 1,
+                stride_m1=stride - 1, pad=pad, **fields)
+
+
+def conv_bound_cases():
+    """(label, descriptor, code in the training build, needs the training build)."""
+    field = ERR["FIELD"]
+    dw = enc.DwConv
+    return [
+        # Input pixels: pixel 63 is the highest read, whose last byte is at ifm_addr + 2047
+        ("input pixels end at the last byte", conv(ifm_addr=SPM_TOP - 2048), 0, False),
+        ("input pixels one word past", conv(ifm_addr=SPM_TOP - 2016), field, False),
+        ("input scales end at the last byte", conv(ifm_scale_addr=SPM_TOP - 64), 0, False),
+        ("input scales one byte past", conv(ifm_scale_addr=SPM_TOP - 63), field, False),
+        # Weights: 8 rows of 288 bytes and 8 rows of 9 scales
+        ("weights end at the last byte", conv(w_addr=SPM_TOP - 2304), 0, False),
+        ("weights one word past", conv(w_addr=SPM_TOP - 2272), field, False),
+        ("weight scales end at the last byte", conv(w_scale_addr=SPM_TOP - 72), 0, False),
+        ("weight scales one byte past", conv(w_scale_addr=SPM_TOP - 71), field, False),
+        ("DWCONV weights end at the last byte", conv(dw, w_addr=SPM_TOP - 288), 0, False),
+        ("DWCONV weights one word past", conv(dw, w_addr=SPM_TOP - 256), field, False),
+        ("DWCONV weight scales end at the last byte", conv(dw, w_scale_addr=SPM_TOP - 9), 0, False),
+        ("DWCONV weight scales one byte past", conv(dw, w_scale_addr=SPM_TOP - 8), field, False),
+        # Results and partial sums: 64 pixels of 32 bytes, or of 128 for DWCONV
+        ("results end at the last byte", conv(out_addr=SPM_TOP - 2048), 0, False),
+        ("results one word past", conv(out_addr=SPM_TOP - 2016), field, False),
+        ("partial sums end at the last byte", conv(acc=1, out_addr=SPM_TOP - 2048), 0, False),
+        ("partial sums one word past", conv(acc=1, out_addr=SPM_TOP - 2016), field, False),
+        ("DWCONV results end at the last byte", conv(dw, out_addr=SPM_TOP - 8192), 0, False),
+        ("DWCONV results one word past", conv(dw, out_addr=SPM_TOP - 8160), field, False),
+        ("partial sums past with results in memory",
+         conv(acc=1, out_kind=1, out_addr=SPM_TOP - 2016), field, True),
+        ("no partial sums, results in memory", conv(acc=0, out_kind=1, out_addr=SPM_TOP - 2016), 0, True),
+        ("partial sums end at the last byte, results in memory",
+         conv(acc=1, out_kind=1, out_addr=SPM_TOP - 2048), 0, True),
+        # Stride and padding: the highest pixel read is below the last pixel of the input
+        ("4x4 of 16x16, 3x3, highest pixel 85", conv(**square(16, 4, 3, 1, 0), ifm_addr=SPM_TOP - 86 * 32),
+         0, False),
+        ("4x4 of 16x16, 3x3, one word past", conv(**square(16, 4, 3, 1, 0), ifm_addr=SPM_TOP - 85 * 32),
+         field, False),
+        ("stride 2 past the input, highest pixel 54", conv(**square(8, 5, 1, 2, 0), ifm_addr=SPM_TOP - 55 * 32),
+         0, False),
+        ("stride 2 past the input, one word past", conv(**square(8, 5, 1, 2, 0), ifm_addr=SPM_TOP - 54 * 32),
+         field, False),
+        ("stride 3 2x2 pad 1, highest pixel 54",
+         conv(**square(8, 4, 2, 3, 1), ifm_addr=SPM_TOP - 55 * 32, ifm_scale_addr=SPM_TOP - 55), 0, False),
+        ("stride 3 2x2 pad 1, scales one byte past",
+         conv(**square(8, 4, 2, 3, 1), ifm_addr=SPM_TOP - 55 * 32, ifm_scale_addr=SPM_TOP - 54), field, False),
+        ("stride 4 pad 2, highest pixel 14",
+         conv(dw, **square(6, 3, 1, 4, 2), out_pitch=128, ifm_addr=SPM_TOP - 15 * 32), 0, False),
+        ("stride 4 pad 2, one word past",
+         conv(dw, **square(6, 3, 1, 4, 2), out_pitch=128, ifm_addr=SPM_TOP - 14 * 32), field, False),
+        ("stride 3 7x7 pad 3 over 17x17, highest pixel 288",
+         conv(**square(17, 6, 7, 3, 3), w_pitch=49 * 32, w_scale_pitch=49, ifm_addr=SPM_TOP - 289 * 32),
+         0, False),
+        ("stride 3 7x7 pad 3 over 17x17, one word past",
+         conv(**square(17, 6, 7, 3, 3), w_pitch=49 * 32, w_scale_pitch=49, ifm_addr=SPM_TOP - 288 * 32),
+         field, False),
+        # Only padding is under the kernel, so no pixel or scale is read
+        ("every tap in the padding", conv(**square(4, 1, 1, 4, 3), c_in=64, c_out=8, w_pitch=64, w_scale_pitch=2,
+                                          ifm_addr=SPM_TOP - 32, ifm_scale_addr=SPM_TOP - 1), 0, False),
+        ("pixel 0 read past the end", conv(**square(4, 1, 1, 4, 0), c_in=64, c_out=8, w_pitch=64, w_scale_pitch=2,
+                                           ifm_addr=SPM_TOP - 32, ifm_scale_addr=SPM_TOP - 1), field, False),
+        # Row pitch above the scratchpad with only row 0 read, then with row 1 read
+        ("row 0 only, row pitch past 2^20",
+         conv(in_h=1, in_w=4, out_h=1, out_w=1, kernel_h_m1=0, kernel_w_m1=0, pad=0, w_pitch=32, w_scale_pitch=1,
+              pixel_pitch=0x80000, ifm_addr=0), 0, False),
+        ("row 1 read, row pitch past 2^20",
+         conv(in_h=2, in_w=4, out_h=2, out_w=1, kernel_h_m1=0, kernel_w_m1=0, pad=0, w_pitch=32, w_scale_pitch=1,
+              pixel_pitch=0x80000, ifm_addr=0), field, False),
+        ("row of scales past 2^20, row 0 only", conv(in_h=0xFFFF, in_w=0xFFFF, out_h=1, out_w=1, kernel_h_m1=0, kernel_w_m1=0,
+                                          pad=0, stride_m1=0, w_pitch=32, w_scale_pitch=1,
+                                          ifm_scale_pitch=0xFFFF, pixel_pitch=0, ifm_addr=0), 0, False),
+        # Formats: E3M2 pixels of 96 channels read 96 bytes, E2M1 taps 64
+        ("E3M2 input ends at the last byte",
+         conv(fmt_a=3, fmt_b=5, c_in=96, pixel_pitch=96, w_pitch=9 * 64, w_scale_pitch=27,
+              ifm_addr=SPM_TOP - 63 * 96 - 96), 0, False),
+        ("E3M2 input one word past",
+         conv(fmt_a=3, fmt_b=5, c_in=96, pixel_pitch=96, w_pitch=9 * 64, w_scale_pitch=27,
+              ifm_addr=SPM_TOP - 63 * 96 - 64), field, False),
+        ("E2M1 weights end at the last byte",
+         conv(fmt_a=3, fmt_b=5, c_in=96, pixel_pitch=96, w_pitch=9 * 64, w_scale_pitch=27,
+              w_addr=SPM_TOP - 8 * 576), 0, False),
+        ("E2M1 weights one word past",
+         conv(fmt_a=3, fmt_b=5, c_in=96, pixel_pitch=96, w_pitch=9 * 64, w_scale_pitch=27,
+              w_addr=SPM_TOP - 8 * 576 + 32), field, False),
+        # BF16 pixels of 32 channels read 64 bytes and have no scales
+        ("BF16 input ends at the last byte",
+         conv(fmt_a=6, fmt_b=6, pixel_pitch=64, w_pitch=9 * 64, ifm_addr=SPM_TOP - 64 * 64,
+              ifm_scale_addr=SPM_TOP - 1, w_scale_addr=SPM_TOP - 1), 0, True),
+        ("BF16 input one word past",
+         conv(fmt_a=6, fmt_b=6, pixel_pitch=64, w_pitch=9 * 64, ifm_addr=SPM_TOP - 64 * 64 + 32,
+              ifm_scale_addr=SPM_TOP - 1, w_scale_addr=SPM_TOP - 1), field, True),
+    ]
+
+
+@cocotb.test()
+async def cmd_conv_bounds(dut):
+    """Scratchpad bounds of every CONV and DWCONV range, just inside and just past the top,
+    with stride and padding that put the highest pixel read below the last input pixel."""
+    h, jobs = await start(dut, 131, log2=8, budget=4000)
+    training = (await h.rd("BUILD")) & 1
+    dut._log.info("%s build", "training" if training else "inference")
+    built = []
+    for label, desc, code, needs_training in conv_bound_cases():
+        expected = ERR["TRAINING"] if needs_training and not training else code
+        model_code = model_check(desc, training)
+        assert model_code == expected, f"{label}: the legality table gives {expected:#x}, the model {model_code:#x}"
+        job = jobs.make([desc])
+        jobs.write(job)
+        built.append((label, desc, expected, job))
+    await h.doorbell()
+    await h.wait_head(jobs.end(built[-1][3]))
+
+    for label, desc, expected, job in built:
+        if expected:
+            jobs.check_aborted(job, 1, expected, index=1, none_after=True)
+        else:
+            jobs.check_ok(job)
+            entry = next(e for e in h.decoded if e["desc"] == desc_int(desc))
+            seen = entry_footprint(entry)
+            wanted = spec_footprint(desc)
+            assert seen == wanted, f"{label}: footprint {seen}, expected {wanted}"
+        dut._log.info("%s: %s", label, f"code {expected:#x}" if expected else "legal, footprint matches")
+    await finish(h, jobs, [b[3] for b in built if not b[2]], dut._log)
+
+
+@cocotb.test()
+async def cmd_conv_footprint(dut):
+    """A CONV or DWCONV waits for array descriptors whose ranges conflict with its own and
+    overlaps those whose ranges are disjoint."""
+    h, jobs = await start(dut, 139)
+    for e in h.engines:
+        e.done_delay = (30, 60)
+        e.accept_prob = 1.0
+    body = [
+        # Results at 0x40000 that the CONV then reads as its input
+        gemm(0x10000, 0x14000, 0x40000, m=64, n=8, k=32),
+        conv(ifm_addr=0x40000, ifm_scale_addr=0x48000, out_addr=0x60000),
+        # Disjoint from the CONV, and every range it reads ends by 0x807FF, the end of its input
+        conv(enc.DwConv, ifm_addr=0x80000, ifm_scale_addr=0x7C000, w_addr=0x78000, w_scale_addr=0x70000,
+             out_addr=0xA0000),
+        # Results from the byte after the DWCONV input, then over its last pixel
+        conv(ifm_addr=0xD0000, ifm_scale_addr=0xD8000, w_addr=0xE0000, w_scale_addr=0xE8000, out_addr=0x80800),
+        conv(out_h=1, out_w=1, ifm_addr=0xD0000, ifm_scale_addr=0xD8000, w_addr=0xE0000, w_scale_addr=0xE8000,
+             out_addr=0x807E0),
+    ]
+    job = jobs.make(body)
+    jobs.write(job)
+    await h.doorbell()
+    await h.wait_head(jobs.end(job))
+    jobs.check_ok(job)
+    arr = jobs.issued_of(job, 1)
+    dut._log.info("issue and retire cycles: %s", [(e["index"], e["issue"], e["done"]) for e in arr])
+    assert arr[1]["issue"] > arr[0]["done"], "CONV read GEMM results before the GEMM retired"
+    assert arr[2]["issue"] < arr[1]["done"], "disjoint DWCONV did not overlap the CONV"
+    assert arr[3]["issue"] < arr[2]["done"], "CONV writing past the DWCONV input did not overlap it"
+    assert arr[4]["issue"] > arr[2]["done"], "CONV wrote a pixel the DWCONV reads before it retired"
+    check_hazards(h)
+    check_with_model(h, [job], dut._log)
+    await finish(h, jobs, [job], dut._log)
+
+
+def random_conv(rng, training):
+    """A random CONV or DWCONV with one of its ranges placed against the top of the scratchpad."""
+    cls = rng.choice((enc.Conv, enc.DwConv))
+    if training and rng.random() < 0.25:
+        fmt_a = fmt_b = 6
+    elif rng.random() < 0.2:
+        fmt_a = fmt_b = 0
+    else:
+        fmt_a, fmt_b = rng.randint(1, 5), rng.randint(1, 5)
+    c_in = rng.randint(1, 100)
+    c_out = c_in if cls is enc.DwConv else rng.randint(1, 20)
+    kernel_h, kernel_w, stride = rng.randint(1, 7), rng.randint(1, 7), rng.randint(1, 4)
+    blocks = -(-c_in // 32)
+    pixel_bytes = conv_tap_bytes(fmt_a, blocks)
+    tap_bytes = conv_tap_bytes(fmt_b, blocks)
+    taps = kernel_h * kernel_w
+    channels = c_in if cls is enc.DwConv else c_out
+    fields = dict(fmt_a=fmt_a, fmt_b=fmt_b, acc=rng.randint(0, 1), out_kind=0, kernel_h_m1=kernel_h - 1,
+                  kernel_w_m1=kernel_w - 1, stride_m1=stride - 1, pad=rng.randint(0, 7), c_in=c_in, c_out=c_out,
+                  in_h=rng.randint(1, 40), in_w=rng.randint(1, 40), out_h=rng.randint(1, 12),
+                  out_w=rng.randint(1, 12), ifm_addr=0, ifm_scale_addr=0, w_addr=0, w_scale_addr=0, out_addr=0,
+                  pixel_pitch=pixel_bytes + 32 * rng.randint(0, 2), ifm_scale_pitch=blocks + rng.randint(0, 3),
+                  w_pitch=(tap_bytes if cls is enc.DwConv else taps * tap_bytes) + 32 * rng.randint(0, 2),
+                  w_scale_pitch=(blocks if cls is enc.DwConv else taps * blocks) + rng.randint(0, 3),
+                  out_pitch=32 * -(-4 * channels // 32) + 32 * rng.randint(0, 1), out_mem_addr=0)
+    desc = cls(**fields)
+    name = rng.choice(("ifm", "ifm_scale", "w", "w_scale", "out"))
+    extent = conv_ranges(desc)[name]
+    if extent is not None:
+        top = SPM_TOP - (extent[1] + 1)
+        if name in ("ifm", "w", "out"):
+            top -= top % 32
+        setattr(desc, name + "_addr", min(max(top + 32 * rng.randint(-1, 1), 0), SPM_TOP - 32))
+    return desc
+
+
+@cocotb.test()
+async def cmd_conv_bounds_random(dut):
+    """Random CONV and DWCONV geometries with one range at the top of the scratchpad, against
+    the error code of the reference model and the footprint of the specification."""
+    h, jobs = await start(dut, 137, log2=8, budget=6000)
+    training = (await h.rd("BUILD")) & 1
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "137"))
+    rng = random.Random(seed)
+    dut._log.info("%s build, descriptor seed %d", "training" if training else "inference", seed)
+    built = []
+    for _ in range(70):
+        desc = random_conv(rng, training)
+        job = jobs.make([desc])
+        jobs.write(job)
+        built.append((desc, model_check(desc, training), job))
+    await h.doorbell()
+    await h.wait_head(jobs.end(built[-1][2]))
+
+    codes = {}
+    for desc, expected, job in built:
+        if expected:
+            jobs.check_aborted(job, 1, expected, index=1, none_after=True)
+        else:
+            jobs.check_ok(job)
+            entry = next(e for e in h.decoded if e["desc"] == desc_int(desc))
+            seen = entry_footprint(entry)
+            wanted = spec_footprint(desc)
+            assert seen == wanted, f"{desc}: footprint {seen}, expected {wanted}"
+        codes[expected] = codes.get(expected, 0) + 1
+    dut._log.info("%d descriptors, codes %s", len(built), {f"{c:#x}": n for c, n in sorted(codes.items())})
+    assert codes.get(0, 0) >= 10 and codes.get(ERR["FIELD"], 0) >= 10, "too few legal or out-of-bounds cases"
+    await finish(h, jobs, [b[2] for b in built if not b[1]], dut._log)
