@@ -353,8 +353,11 @@ Rate
 ~~~~
 
 A VEC takes one cycle per row of a 16-column stripe, plus two cycles per
-stripe to read the scale and bias words. A QUANT with ``axis`` 0 takes
-one cycle per 16 elements of the padded rows. The engine keeps 16 reads in
+stripe to read the scale and bias words. A row takes 25 cycles from the
+datapath's input register to its writes: four for the scale multiply, five
+for each add and ten for the activation, which is a polynomial followed by
+a multiply. Every stage takes a new row each cycle. A QUANT with ``axis``
+0 takes one cycle per 16 elements of the padded rows. The engine keeps 16 reads in
 flight on each read port, so both rates hold while the scratchpad grants
 the engine's ports every cycle and returns read data within about 12
 cycles.
@@ -373,7 +376,7 @@ A chain of descriptors loses one cycle at each boundary. A descriptor's
 writes can go out while the one before it still waits for its write
 completions, because each write port counts its completions in the order it
 accepted the writes. A QUANT that follows a VEC waits until the VEC's last
-row has passed 10 of its 19 stages, and a VEC that follows a column-axis
+row has passed 16 of its 25 stages, and a VEC that follows a column-axis
 QUANT waits until the tile buffers have drained. The results of the two
 datapaths therefore reach the write ports in descriptor order.
 

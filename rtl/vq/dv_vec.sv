@@ -37,8 +37,8 @@ module dv_vec
   dv_vq_vtag_t                      tag_q         [DEPTH];
   logic        [         LANES-1:0] lanes_q       [DEPTH];
 
-  logic        [              31:0] y_v18         [LANES];
-  dv_flags_t                        flags_v18     [LANES];
+  logic        [              31:0] y_v24         [LANES];
+  dv_flags_t                        flags_v24     [LANES];
   dv_flags_t                        flags_any;
   // The operation enables are used inside the lanes, not at the output
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,16 +95,16 @@ module dv_vec
         .clk(clk),
         .advance(advance),
         .lane_scale_v0(tag_q[0].ops.scale),
-        .lane_bias_v3(tag_q[3].ops.bias),
-        .lane_residual_v6(tag_q[6].ops.residual),
-        .lane_relu_v9(tag_q[9].ops.relu),
-        .lane_gelu_v9(tag_q[9].ops.gelu),
+        .lane_bias_v4(tag_q[4].ops.bias),
+        .lane_residual_v9(tag_q[9].ops.residual),
+        .lane_relu_v14(tag_q[14].ops.relu),
+        .lane_gelu_v14(tag_q[14].ops.gelu),
         .lane_x_v0(x_v0[l]),
         .lane_mul_v0(scale_v0[l]),
         .lane_add_v0(bias_v0[l]),
         .lane_res_v0(res_v0[l]),
-        .lane_y_v18(y_v18[l]),
-        .lane_flags_v18(flags_v18[l])
+        .lane_y_v24(y_v24[l]),
+        .lane_flags_v24(flags_v24[l])
     );
   end
 
@@ -116,12 +116,12 @@ module dv_vec
     flags_any = '0;
     for (int l = 0; l < LANES; l++) begin
       if (lanes_out[l]) begin
-        flags_any = flags_any | flags_v18[l];
+        flags_any = flags_any | flags_v24[l];
       end
     end
     for (int l = 0; l < 8; l++) begin
-      word_lo[32*l+:32] = y_v18[l];
-      word_hi[32*l+:32] = y_v18[l+8];
+      word_lo[32*l+:32] = y_v24[l];
+      word_hi[32*l+:32] = y_v24[l+8];
       mask_lo[4*l+:4]   = {4{lanes_out[l]}};
       mask_hi[4*l+:4]   = {4{lanes_out[l+8]}};
     end

@@ -1,4 +1,4 @@
-// FP32 multiply, three stages
+// FP32 multiply, four stages
 
 module dv_vec_fmul
   import dv_pkg::*;
@@ -13,12 +13,13 @@ module dv_vec_fmul
     input  logic      [23:0] fmul_b_sig_m0,
     input  logic             fmul_b_nan_m0,
     input  logic             fmul_b_inf_m0,
-    output logic      [31:0] fmul_result_m3,
-    output dv_flags_t        fmul_flags_m3
+    output logic      [31:0] fmul_result_m4,
+    output dv_flags_t        fmul_flags_m4
 );
 
-  localparam int unsigned SPLIT = 12;
-  localparam int unsigned PART_W = 24 + SPLIT;
+  localparam int unsigned PARTS = 2;
+  localparam int unsigned PIECE_W = 24 / PARTS;
+  localparam int unsigned PART_W = 24 + PIECE_W;
   localparam int unsigned RIGHT_MAX = 49;
 
   typedef enum logic [1:0] {
@@ -66,8 +67,7 @@ module dv_vec_fmul
   logic         [      31:0] pass_m1;
   dv_fp_class_e              class_m1;
   logic                      sign_m1;
-  logic         [PART_W-1:0] part_lo_m1;
-  logic         [PART_W-1:0] part_hi_m1;
+  logic         [PART_W-1:0] part_m1        [PARTS];
   logic                      norm_m1;
   logic                      shift_right_m1;
   logic         [       5:0] left_m1;
@@ -75,19 +75,31 @@ module dv_vec_fmul
   logic         [       8:0] exp_m1;
 
   logic         [      47:0] prod;
-  logic         [      47:0] prod_left;
-  logic         [      96:0] prod_right;
-  logic         [      47:0] frame;
 
   logic                      en_m2;
   logic         [      31:0] pass_m2;
   dv_fp_class_e              class_m2;
   logic                      sign_m2;
+  logic         [      47:0] prod_m2;
   logic                      norm_m2;
-  logic         [      47:0] frame_m2;
-  logic                      sticky_m2;
+  logic                      shift_right_m2;
+  logic         [       5:0] left_m2;
+  logic         [       5:0] right_m2;
   logic         [       8:0] exp_m2;
-  logic         [       8:0] exp_less_m2;
+
+  logic         [      47:0] prod_left;
+  logic         [      96:0] prod_right;
+  logic         [      47:0] frame;
+
+  logic                      en_m3;
+  logic         [      31:0] pass_m3;
+  dv_fp_class_e              class_m3;
+  logic                      sign_m3;
+  logic                      norm_m3;
+  logic         [      47:0] frame_m3;
+  logic                      sticky_m3;
+  logic         [       8:0] exp_m3;
+  logic         [       8:0] exp_less_m3;
 
   logic                      extra;
   logic         [      47:0] fixed;
@@ -148,15 +160,16 @@ module dv_vec_fmul
     end
   end
 
-  // Multiply the significands in two halves
+  // Multiply the significands in two halves of the second operand
   always_ff @(posedge clk) begin
     if (advance) begin
-      en_m1          <= fmul_en_m0;
-      pass_m1        <= fmul_a_m0;
-      class_m1       <= class_m0;
-      sign_m1        <= a_sign ^ fmul_b_sign_m0;
-      part_lo_m1     <= a_sig * fmul_b_sig_m0[SPLIT-1:0];
-      part_hi_m1     <= a_sig * fmul_b_sig_m0[23:SPLIT];
+      en_m1    <= fmul_en_m0;
+      pass_m1  <= fmul_a_m0;
+      class_m1 <= class_m0;
+      sign_m1  <= a_sign ^ fmul_b_sign_m0;
+      for (int part = 0; part < PARTS; part++) begin
+        part_m1[part] <= a_sig * fmul_b_sig_m0[PIECE_W*part+:PIECE_W];
+      end
       norm_m1        <= norm_m0;
       shift_right_m1 <= (right_m0 != '0);
       left_m1        <= left_m0;
@@ -165,66 +178,88 @@ module dv_vec_fmul
     end
   end
 
-  // Add the halves and shift the product into place
-  assign prod = 48'(part_lo_m1) + {part_hi_m1, {SPLIT{1'b0}}};
-  assign prod_left = prod << left_m1;
-  assign prod_right = {prod, 49'd0} >> right_m1;
-  assign frame = shift_right_m1 ? prod_right[96:49] : prod_left;
+  // Add the halves
+  always_comb begin
+    prod = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      prod = prod + (48'(part_m1[part]) << (PIECE_W * part));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      en_m2       <= en_m1;
-      pass_m2     <= pass_m1;
-      class_m2    <= class_m1;
-      sign_m2     <= sign_m1;
-      norm_m2     <= norm_m1;
-      frame_m2    <= frame;
-      sticky_m2   <= shift_right_m1 && (prod_right[48:0] != '0);
-      exp_m2      <= exp_m1;
-      exp_less_m2 <= exp_m1 - 9'd1;
+      en_m2          <= en_m1;
+      pass_m2        <= pass_m1;
+      class_m2       <= class_m1;
+      sign_m2        <= sign_m1;
+      prod_m2        <= prod;
+      norm_m2        <= norm_m1;
+      shift_right_m2 <= shift_right_m1;
+      left_m2        <= left_m1;
+      right_m2       <= right_m1;
+      exp_m2         <= exp_m1;
+    end
+  end
+
+  // Shift the product into place
+  assign prod_left = prod_m2 << left_m2;
+  assign prod_right = {prod_m2, 49'd0} >> right_m2;
+  assign frame = shift_right_m2 ? prod_right[96:49] : prod_left;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      en_m3       <= en_m2;
+      pass_m3     <= pass_m2;
+      class_m3    <= class_m2;
+      sign_m3     <= sign_m2;
+      norm_m3     <= norm_m2;
+      frame_m3    <= frame;
+      sticky_m3   <= shift_right_m2 && (prod_right[48:0] != '0);
+      exp_m3      <= exp_m2;
+      exp_less_m3 <= exp_m2 - 9'd1;
     end
   end
 
   // Finish the normalization and round
-  assign extra = norm_m2 && !frame_m2[47];
-  assign fixed = extra ? {frame_m2[46:0], 1'b0} : frame_m2;
-  assign exp_field = extra ? exp_less_m2 : exp_m2;
-  assign tiny = !norm_m2 && !frame_m2[47];
+  assign extra = norm_m3 && !frame_m3[47];
+  assign fixed = extra ? {frame_m3[46:0], 1'b0} : frame_m3;
+  assign exp_field = extra ? exp_less_m3 : exp_m3;
+  assign tiny = !norm_m3 && !frame_m3[47];
   assign mant = fixed[47:24];
   assign guard = fixed[23];
-  assign sticky = (fixed[22:0] != '0) || sticky_m2;
+  assign sticky = (fixed[22:0] != '0) || sticky_m3;
   assign round_up = guard && (sticky || mant[0]);
   assign packed_sum = {exp_field, 23'd0} + {8'd0, mant} + 32'(round_up);
   assign ovf = (packed_sum[31:23] >= 9'd255);
 
   always_comb begin
     flags  = '0;
-    result = {sign_m2, packed_sum[30:0]};
-    case (class_m2)
+    result = {sign_m3, packed_sum[30:0]};
+    case (class_m3)
       CLASS_NAN: begin
         result = FP32_QNAN;
         flags.invalid = 1'b1;
       end
-      CLASS_INF:  result = {sign_m2, 8'hFF, 23'd0};
-      CLASS_ZERO: result = {sign_m2, 31'd0};
+      CLASS_INF:  result = {sign_m3, 8'hFF, 23'd0};
+      CLASS_ZERO: result = {sign_m3, 31'd0};
       default: begin
         if (ovf) begin
-          result = {sign_m2, 8'hFF, 23'd0};
+          result = {sign_m3, 8'hFF, 23'd0};
           flags.overflow = 1'b1;
         end
         flags.underflow = tiny && (guard || sticky);
       end
     endcase
-    if (!en_m2) begin
-      result = pass_m2;
+    if (!en_m3) begin
+      result = pass_m3;
       flags  = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      fmul_result_m3 <= result;
-      fmul_flags_m3  <= flags;
+      fmul_result_m4 <= result;
+      fmul_flags_m4  <= flags;
     end
   end
 

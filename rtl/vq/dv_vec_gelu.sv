@@ -9,12 +9,12 @@ module dv_vec_gelu
     input  logic             act_relu_g0,
     input  logic             act_gelu_g0,
     input  logic      [31:0] act_x_g0,
-    output logic      [31:0] act_result_g9,
-    output dv_flags_t        act_flags_g9
+    output logic      [31:0] act_result_g10,
+    output dv_flags_t        act_flags_g10
 );
 
   localparam int unsigned FRAC = 23;
-  localparam int unsigned DEPTH = 9;
+  localparam int unsigned DEPTH = 10;
   localparam int unsigned T_SPLIT = 11;
   localparam int unsigned TERM1_W = 22 + 21 - T_SPLIT + 1;
   localparam int unsigned TERM2_W = 25 + 21 - T_SPLIT + 1;
@@ -40,17 +40,17 @@ module dv_vec_gelu
   logic signed [       21:0] tab_c2;
 
   // Side path that skips the polynomial
-  dv_act_e                   act_q            [DEPTH];
-  logic        [       31:0] early_q          [DEPTH];
-  logic                      early_invalid_q  [DEPTH];
-  logic                      sign_q           [DEPTH];
+  dv_act_e                   act_q             [DEPTH];
+  logic        [       31:0] early_q           [DEPTH];
+  logic                      early_invalid_q   [DEPTH];
+  logic                      sign_q            [DEPTH];
 
-  logic        [       31:0] x_q              [    6];
+  logic        [       31:0] x_q               [    6];
 
   // Coefficients and position, delayed to the stage that adds each
-  logic        [       23:0] c0_q             [    4];
-  logic        [       22:0] c1_q             [    2];
-  logic        [       20:0] t_q              [    3];
+  logic        [       23:0] c0_q              [    4];
+  logic        [       22:0] c1_q              [    2];
+  logic        [       20:0] t_q               [    3];
   logic signed [       21:0] c2_g1;
 
   logic signed [TERM1_W-1:0] term1_hi_g2;
@@ -60,14 +60,13 @@ module dv_vec_gelu
   logic signed [TERM2_W-1:0] term2_hi_g4;
   logic signed [  TERM2_W:0] term2_lo_g4;
   logic signed [       49:0] sum2;
-  logic signed [       25:0] p0;
+  logic signed [       25:0] p0_g5;
   logic        [       23:0] clamped;
-  logic        [       23:0] clamped_g5;
   logic        [       23:0] phi;
   logic        [       23:0] phi_g6;
 
-  logic        [       31:0] product_g9;
-  dv_flags_t                 product_flags_g9;
+  logic        [       31:0] product_g10;
+  dv_flags_t                 product_flags_g10;
 
   // Classify the input
   assign x_exp = act_x_g0[30:23];
@@ -158,28 +157,27 @@ module dv_vec_gelu
 
   assign sum2 = (50'(term2_hi_g4) <<< T_SPLIT) + 50'(term2_lo_g4) +
       (50'(signed'({1'b0, c0_q[3]})) <<< FRAC);
-  assign p0 = 26'(sum2 >>> FRAC);
-
-  // Clamp Phi to [0, 1]
-  always_comb begin
-    if (p0 < 0) begin
-      clamped = '0;
-    end else if (p0 > 26'sd8388608) begin
-      clamped = 24'd8388608;
-    end else begin
-      clamped = 24'(p0);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      clamped_g5 <= clamped;
+      p0_g5 <= 26'(sum2 >>> FRAC);
+    end
+  end
+
+  // Clamp Phi to [0, 1]
+  always_comb begin
+    if (p0_g5 < 0) begin
+      clamped = '0;
+    end else if (p0_g5 > 26'sd8388608) begin
+      clamped = 24'd8388608;
+    end else begin
+      clamped = 24'(p0_g5);
     end
   end
 
   // Mirror Phi for negative inputs. Phi goes to the multiply as an integer significand with
   // the exponent of 2^-23, which the multiply normalizes like a subnormal operand.
-  assign phi = sign_q[4] ? (24'd8388608 - clamped_g5) : clamped_g5;
+  assign phi = sign_q[4] ? (24'd8388608 - clamped) : clamped;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -198,18 +196,18 @@ module dv_vec_gelu
       .fmul_b_sig_m0(phi_g6),
       .fmul_b_nan_m0(1'b0),
       .fmul_b_inf_m0(1'b0),
-      .fmul_result_m3(product_g9),
-      .fmul_flags_m3(product_flags_g9)
+      .fmul_result_m4(product_g10),
+      .fmul_flags_m4(product_flags_g10)
   );
 
   // Pick the result
   always_comb begin
     if (act_q[DEPTH-1] == ACT_GELU) begin
-      act_result_g9 = product_g9;
-      act_flags_g9  = product_flags_g9;
+      act_result_g10 = product_g10;
+      act_flags_g10  = product_flags_g10;
     end else begin
-      act_result_g9 = early_q[DEPTH-1];
-      act_flags_g9 = '{
+      act_result_g10 = early_q[DEPTH-1];
+      act_flags_g10 = '{
           saturate: 1'b0,
           underflow: 1'b0,
           overflow: 1'b0,

@@ -17,7 +17,7 @@ package dv_vq_pkg;
 
   // Advance cycles from entering a datapath to its first result: a VEC row comes out after
   // VEC_DEPTH, a QUANT half-block after at least QUANT_OUT_MIN
-  localparam int unsigned VEC_DEPTH = 19;
+  localparam int unsigned VEC_DEPTH = 25;
   localparam int unsigned QUANT_OUT_MIN = 9;
 
   localparam logic [31:0] FP32_QNAN = 32'h7FC0_0000;
