@@ -62,7 +62,9 @@ can add a third. Only the first and the last word of a burst can be partial
 writes. Words go to whichever write port has room, and up to two words wait
 in a spill register when both are busy. The two write ports carry no order
 between them, which is safe because the destination of a load never
-overlaps itself.
+overlaps itself. Each of the two scratchpad ports takes the words into a
+reorder window (see `DMA write window`_), so a word whose bank an operand
+lane holds does not stop the words behind it.
 
 A load retires when all its beats have been written and the scratchpad has
 counted every one of its words as committed (``wdone``). Each write port
@@ -125,6 +127,23 @@ Reset empties every queue and context. No AXI or scratchpad request is
 driven while ``rst_n`` is low, and a descriptor offered in the first cycle
 after reset is taken.
 
+An AR carries an ID only when no burst on that ID is outstanding, and an
+AW likewise (from AW to B). The bound checker asserts this at the DMA's
+ports in every DMA and top-level test, and SymbiYosys proves it with PDR,
+so without a depth bound, in ``dv/formal/dma``. The harness's memory returns
+R beats only for read IDs in flight and a B response only after the last W
+beat of its burst. Read and scratchpad data are tied to zero, because the
+ID logic does not depend on them.
+
+============================ ============ ======== =========
+Run                          IDs          Result   Time
+============================ ============ ======== =========
+``dv_dma_ld.sby ids4``       4 read       Proved   27 s
+``dv_dma_ld.sby ids32``      32 read      Proved   258 s
+``dv_dma_st.sby ids4``       4 write      Proved   79 s
+``dv_dma_st.sby ids16``      16 write     Proved   87 s
+============================ ============ ======== =========
+
 AXI port
 ~~~~~~~~
 
@@ -175,3 +194,24 @@ ports can take in 32 cycles, so it runs at 64 of 65 beats. Short rows that
 do not merge are bound by the IDs: a load runs at ``32 * beats / 400`` beats
 a cycle and a store at ``16 * beats / (400 + beats)``, so stores need rows of
 27 beats or more, and loads 13 or more, to reach the full rate.
+
+Two top-level tests measure loads through the command processor and into a
+busy scratchpad, with 400 cycles of read latency and no stalls. The rate
+counts R beats from the first to the last.
+
+========================================== ====== ========== =========================
+Transfer                                   Beats  Rate       Test
+========================================== ====== ========== =========================
+Load 4 KiB, 64 descriptors in one job      4096   0.992      ``top_dma_stream``
+Load 16 KiB, 16 descriptors, beside an     4096   1.000      ``top_dma_under_gemm``
+MXFP8 GEMM of 128x128x1024
+========================================== ====== ========== =========================
+
+The DMA queue keeps eight descriptors in flight, which covers the latency
+for descriptors of 4 KiB and more (four in flight gave 0.545 for the first
+row). Beside the GEMM the operand lanes win every bank they ask for, and
+the load words wait in the scratchpad's reorder windows for free banks.
+The array issued a K-step in every cycle of the 4,097 cycles that the load
+data took. From its first to its last K-step the GEMM kept 99.96% of its
+cycles busy beside the loads and 99.99% alone, 8,195 and 8,193 cycles for
+8,192 K-steps.

@@ -8,7 +8,9 @@ shipped. Every engine reaches the scratchpad through its own ports, 36 in
 all. A port carries one word request per cycle to a crossbar, and each bank
 arbitrates among the ports aimed at it. Read data comes back on the same
 port in request order, and every write is reported once it has been
-committed to the SRAM.
+committed to the SRAM. The two ports that take the DMA's load data hold
+their requests in a reorder window instead of a queue, so that a load
+can write into whichever banks the operand lanes leave free.
 
 Requests pass through a fixed pipeline:
 
@@ -65,7 +67,7 @@ Ports       Requester      Class     Use
 26 to 29    VQ engine      Engine    Reads
 30, 31      VQ engine      Engine    Writes
 32, 33      DMA            DMA       Reads for stores
-34, 35      DMA            DMA       Writes for loads
+34, 35      DMA            DMA       Writes for loads, through a reorder window
 =========== ============== ========= =========================================
 
 The numbering is in ``dv_pkg`` (``SPM_PORT_*``). Any port can read and
@@ -115,7 +117,8 @@ Partial write                   ``wdone`` in n+5      n+179, n+291
 =============================== ===================== ======================
 
 The latest responses follow from the wait bounds below, for a request that
-enters a queue behind one other request. Without contention a port carries
+enters a queue behind one other request. On a DMA write port a write can
+also wait for the older writes of its window to be counted. Without contention a port carries
 one request per cycle, and each bank serves one request per cycle or one
 partial write every three cycles.
 
@@ -153,13 +156,42 @@ Engine, DMA    87 cycles   16 cycles to age, up to 2 cycles of a merge, then
                            before each and one before its own
 ============== =========== =====================================================
 
+DMA write window
+~~~~~~~~~~~~~~~~
+
+Ports 34 and 35 (``SPM_PORT_DMA_WR0`` and the next) each hold up to eight
+waiting requests in a reorder window, and keep up to 32 requests in flight
+from acceptance until they are counted. ``ready`` is high while both an
+entry and a place in flight are free. An entry competes in its bank from
+the cycle after it is accepted, as long as no older waiting entry of the
+window aims at the same bank and no older read is waiting. A read competes
+only when it is the oldest waiting entry. So a window can hold requests in
+several banks at once, each of them competes like the head of a queue, and
+several banks can grant the same window in one cycle. An entry is freed in
+its grant cycle, so one request that waits for its bank holds one entry
+only. The wait bound above holds for each entry from the first cycle it
+competes.
+
+The window keeps request order where it matters:
+
+* Requests to one bank, and so to one word, are granted in request order.
+* Reads are granted, and return, in request order, and no request passes
+  a read.
+* ``wdone`` counts writes in request order, at most three in a cycle. A
+  write is counted in the cycle in which the SRAM takes it or later, once
+  every earlier write of the port has been counted.
+
+The DMA sends only writes to these ports, so in use the window reorders
+writes to different banks and nothing else.
+
 Ordering
 ~~~~~~~~
 
 Requests of one port to the same word take effect in request order. Requests
-of one port to different banks are granted in request order too, but a full
-write can reach the SRAM one cycle before an earlier partial write of the
-same port to another bank. The ``wdone`` count stays in order.
+of one port to different banks are granted in request order too, except on
+the DMA write ports (see `DMA write window`_), but a full write can reach
+the SRAM one cycle before an earlier partial write of the same port to
+another bank. The ``wdone`` count stays in order on every port.
 
 The scratchpad does not order requests of different ports, even to the same
 word. You order them with the two rules below, which hold between any ports:
@@ -208,9 +240,9 @@ test-spm_eight_banks test-spm_full``, was:
 ==================== ====== =========== ========= ========= ========= ======
 Test                 Banks  Bank words  Operand   Engine    DMA       Seed
 ==================== ====== =========== ========= ========= ========= ======
-``spm_reduced``      4      256         103       57        60        11
-``spm_eight_banks``  8      512         109       59        58        23
-``spm_full``         32     1024        95        58        52        37
+``spm_reduced``      4      256         101       57        58        11
+``spm_eight_banks``  8      512         105       53        63        23
+``spm_full``         32     1024        103       60        52        37
 ==================== ====== =========== ========= ========= ========= ======
 
 SymbiYosys proves the arbitration properties of one bank with PDR, so the
@@ -236,3 +268,23 @@ Task               Ports (operand,        Properties                    Result
 The shipped wait bounds are therefore proved at the two smaller sizes only.
 At the shipped size they are asserted in simulation by the bound checker on
 every bank, and the testbench measures them as above.
+
+SymbiYosys also checks the DMA write window (``dv_spm_window.sby`` in the
+same folder). The harness offers reads and writes at will, tags each one
+in its data, and puts the window in front of a model of its banks that
+grants at will and has the bank's timing. It checks that reads return in
+request order, each once, that every write is committed once and counted
+once, in request order and never before its commit, and that nothing is
+left once no entry has waited for eight cycles. Non-reset data flops start
+at zero in these runs. The runs are bounded, because PDR did not finish on
+this harness within 25 minutes.
+
+========== ========================================== ====== ======== =========
+Task       Window                                     Depth  Result   Time
+========== ========================================== ====== ======== =========
+``slots2`` 2 banks, 2 entries, 4 requests in flight   12     Passed   10 s
+``slots4`` 2 banks, 4 entries, 8 requests in flight   12     Passed   408 s
+========== ========================================== ====== ======== =========
+
+The bound checker ``dv_spm_window_checker`` asserts the same rules on both
+DMA write windows in every scratchpad and top-level test.

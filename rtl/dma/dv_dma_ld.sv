@@ -4,7 +4,8 @@ module dv_dma_ld
   import dv_pkg::*;
   import dv_dma_pkg::*;
 #(
-    parameter int unsigned WR_DEPTH = 2
+    parameter int unsigned WR_DEPTH = 2,
+    parameter int unsigned RD_IDS = DMA_RD_IDS
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -36,12 +37,12 @@ module dv_dma_ld
     input  dv_spm_rsp_t      [          1:0] spm_dma_wr_rsp
 );
 
-  localparam int unsigned ID_W = $clog2(DMA_RD_IDS);
+  localparam int unsigned ID_W = $clog2(RD_IDS);
   localparam int unsigned CARRY_W = DMA_CARRY_BYTES * 8;
   localparam int unsigned WR_COUNT_W = 8;
   localparam int unsigned WR_SEQ_W = 8;
   localparam int unsigned WR_FIFO_COUNT_W = $clog2(WR_DEPTH + 1);
-  localparam logic [DMA_RD_IDS-1:0] ID_ONE = 1;
+  localparam logic [RD_IDS-1:0] ID_ONE = 1;
 
   // Burst context, one per read ID
   typedef struct packed {
@@ -58,7 +59,7 @@ module dv_dma_ld
   // ---------------------------------------------------------------------------
   // AR issue
 
-  logic        [DMA_RD_IDS-1:0] id_busy_q;
+  logic        [RD_IDS-1:0] id_busy_q;
   logic        [      ID_W-1:0] id_free;
   logic                         id_avail;
   logic                         ar_killed;
@@ -70,12 +71,12 @@ module dv_dma_ld
   ld_ctx_t                      ar_ctx;
   logic signed [           6:0] ar_skew;
   logic        [          11:0] ar_end;
-  logic        [DMA_RD_IDS-1:0] id_release;
+  logic        [RD_IDS-1:0] id_release;
 
   // Pick the lowest free ID
   always_comb begin
     id_free = '0;
-    for (int i = DMA_RD_IDS - 1; i >= 0; i--) begin
+    for (int i = RD_IDS - 1; i >= 0; i--) begin
       if (!id_busy_q[i]) begin
         id_free = ID_W'(i);
       end
@@ -158,8 +159,8 @@ module dv_dma_ld
   logic                     l1_last_q;
   logic    [           1:0] l1_resp_q;
   logic    [      ID_W-1:0] l1_id_q;
-  ld_ctx_t                  ctx_rd     [DMA_RD_IDS];
-  logic    [   CARRY_W-1:0] carry_rd   [DMA_RD_IDS];
+  ld_ctx_t                  ctx_rd     [RD_IDS];
+  logic    [   CARRY_W-1:0] carry_rd   [RD_IDS];
   logic    [      ID_W-1:0] r_id;
 
   assign r_id = mux_dma_r.id[ID_W-1:0];
@@ -167,7 +168,7 @@ module dv_dma_ld
   assign r_take = mux_dma_r_valid && dma_mux_r_ready;
 
   // Keep one context per ID: set at AR, stepped by two words per beat
-  for (genvar i = 0; i < DMA_RD_IDS; i++) begin : g_ctx
+  for (genvar i = 0; i < RD_IDS; i++) begin : g_ctx
     ld_ctx_t ctx_q;
     logic [CARRY_W-1:0] carry_q;
 

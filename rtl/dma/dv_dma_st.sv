@@ -4,7 +4,8 @@ module dv_dma_st
   import dv_pkg::*;
   import dv_dma_pkg::*;
 #(
-    parameter int unsigned RD_DEPTH = 12
+    parameter int unsigned RD_DEPTH = 12,
+    parameter int unsigned WR_IDS = DMA_WR_IDS
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -38,17 +39,17 @@ module dv_dma_st
     input  dv_spm_rsp_t      [          1:0] spm_dma_rd_rsp
 );
 
-  localparam int unsigned ID_W = $clog2(DMA_WR_IDS);
+  localparam int unsigned ID_W = $clog2(WR_IDS);
   localparam int unsigned CREDIT_W = $clog2(RD_DEPTH + 1);
   localparam int unsigned WIN_W = 3 * SPM_WORD_W;
 
   // ---------------------------------------------------------------------------
   // AW issue
 
-  logic             [DMA_WR_IDS-1:0] id_busy_q;
+  logic             [WR_IDS-1:0] id_busy_q;
   logic             [      ID_W-1:0] id_free;
   logic                              id_avail;
-  logic             [DMA_WR_IDS-1:0] id_release;
+  logic             [WR_IDS-1:0] id_release;
   logic                              aw_killed;
   logic                              aw_room;
   logic                              st_abort_q;
@@ -58,8 +59,8 @@ module dv_dma_st
   logic                              rdq_ready;
   dv_axi_ax_t                        aw_req;
   dv_dma_st_burst_t                  aw_burst;
-  logic             [DMA_SLOT_W-1:0] id_slot_q     [DMA_WR_IDS];
-  logic             [AXI_ADDR_W-1:0] id_addr_q     [DMA_WR_IDS];
+  logic             [DMA_SLOT_W-1:0] id_slot_q     [WR_IDS];
+  logic             [AXI_ADDR_W-1:0] id_addr_q     [WR_IDS];
   logic                              aw_skip;
   logic             [          11:0] aw_spm_end;
   logic             [   DMA_OFS_W:0] aw_skew;
@@ -68,7 +69,7 @@ module dv_dma_st
   // Pick the lowest free ID
   always_comb begin
     id_free = '0;
-    for (int i = DMA_WR_IDS - 1; i >= 0; i--) begin
+    for (int i = WR_IDS - 1; i >= 0; i--) begin
       if (!id_busy_q[i]) begin
         id_free = ID_W'(i);
       end
@@ -140,7 +141,7 @@ module dv_dma_st
     if (!rst_n) begin
       id_busy_q <= '0;
     end else begin
-      id_busy_q <= (id_busy_q | (aw_issue ? (DMA_WR_IDS'(1) << id_free) : '0)) & ~id_release;
+      id_busy_q <= (id_busy_q | (aw_issue ? (WR_IDS'(1) << id_free) : '0)) & ~id_release;
     end
   end
 
@@ -176,7 +177,7 @@ module dv_dma_st
     end
   end
 
-  assign id_release = b_valid_q ? (DMA_WR_IDS'(1) << b_id_q) : '0;
+  assign id_release = b_valid_q ? (WR_IDS'(1) << b_id_q) : '0;
 
   assign st_slot_retire.valid = b_valid_q;
   assign st_slot_retire.slot = id_slot_q[b_id_q];

@@ -3,6 +3,7 @@
 module dv_spm
   import dv_pkg::SPM_PORTS;
   import dv_pkg::SPM_PORT_RELOAD;
+  import dv_pkg::SPM_PORT_DMA_WR0;
   import dv_pkg::SPM_WORD_W;
   import dv_pkg::SPM_WADDR_W;
   import dv_pkg::dv_spm_req_t;
@@ -22,6 +23,8 @@ module dv_spm
   localparam int unsigned PORTS = SPM_PORTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned AGE_LIMIT = 16;
+  localparam int unsigned WINDOW_SLOTS = 8;
+  localparam int unsigned WINDOW_TAGS = 32;
 
   logic [PORTS-1:0] port_bank_valid;
   logic [BANK_W-1:0] port_bank_index[PORTS];
@@ -33,6 +36,18 @@ module dv_spm
   logic [PORTS-1:0] xbar_port_req[BANKS];
   logic [PORTS-1:0] xbar_port_grant;
   logic [SPM_WORD_W-1:0] bank_port_rdata[BANKS];
+  logic [PORTS-1:0] xbar_port_urgent[BANKS];
+  logic [PORTS-1:0] xbar_port_partial[BANKS];
+  dv_spm_req_t xbar_port_entry[BANKS][PORTS];
+  logic [BANKS-1:0] window_bank_req[PORTS];
+  logic [BANKS-1:0] window_bank_urgent[PORTS];
+  logic [BANKS-1:0] window_bank_partial[PORTS];
+  logic [BANKS-1:0] bank_window_grant[PORTS];
+  dv_spm_req_t window_bank_entry[PORTS][BANKS];
+  logic [PORTS-1:0] ret_grant;
+  logic [BANK_W-1:0] ret_bank[PORTS];
+  logic [1:0] window_port_wdone[PORTS];
+  dv_spm_rsp_t ret_port_rsp[PORTS];
 
   // Refuse sizes the address map cannot serve
   localparam int unsigned ROW_W = $clog2(BANK_WORDS);
@@ -44,33 +59,94 @@ module dv_spm
     $error("dv_spm: %0d banks of %0d words do not fit the address map", BANKS, BANK_WORDS);
   end
 
-  // Port request queues
+  // Port request queues. The DMA write ports get a reorder window instead,
+  // so that a load's words can use whichever banks the operand lanes leave
+  // free.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    dv_spm_port #(
-        .BANKS    (BANKS),
-        .AGING    (p >= SPM_PORT_RELOAD),
-        .AGE_LIMIT(AGE_LIMIT)
-    ) u_port (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .port_spm_valid   (port_spm_valid[p]),
-        .spm_port_ready   (spm_port_ready[p]),
-        .port_spm_req     (port_spm_req[p]),
-        .port_bank_valid  (port_bank_valid[p]),
-        .port_bank_index  (port_bank_index[p]),
-        .port_bank_urgent (port_bank_urgent[p]),
-        .port_bank_write  (port_bank_write[p]),
-        .port_bank_partial(port_bank_partial[p]),
-        .bank_port_grant  (xbar_port_grant[p]),
-        .port_bank_entry  (port_bank_entry[p])
-    );
+    if (p >= SPM_PORT_DMA_WR0) begin : g_window
+      dv_spm_window #(
+          .BANKS    (BANKS),
+          .SLOTS    (WINDOW_SLOTS),
+          .TAGS     (WINDOW_TAGS),
+          .AGE_LIMIT(AGE_LIMIT)
+      ) u_window (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .port_spm_valid     (port_spm_valid[p]),
+          .spm_port_ready     (spm_port_ready[p]),
+          .port_spm_req       (port_spm_req[p]),
+          .window_bank_req    (window_bank_req[p]),
+          .window_bank_urgent (window_bank_urgent[p]),
+          .window_bank_partial(window_bank_partial[p]),
+          .bank_window_grant  (bank_window_grant[p]),
+          .window_bank_entry  (window_bank_entry[p]),
+          .window_ret_read    (ret_grant[p]),
+          .window_ret_bank    (ret_bank[p]),
+          .window_port_wdone  (window_port_wdone[p])
+      );
+
+      assign port_bank_valid[p]   = 1'b0;
+      assign port_bank_index[p]   = '0;
+      assign port_bank_urgent[p]  = 1'b0;
+      assign port_bank_write[p]   = 1'b0;
+      assign port_bank_partial[p] = 1'b0;
+      assign port_bank_entry[p]   = '0;
+    end else begin : g_queue
+      dv_spm_port #(
+          .BANKS    (BANKS),
+          .AGING    (p >= SPM_PORT_RELOAD),
+          .AGE_LIMIT(AGE_LIMIT)
+      ) u_port (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .port_spm_valid   (port_spm_valid[p]),
+          .spm_port_ready   (spm_port_ready[p]),
+          .port_spm_req     (port_spm_req[p]),
+          .port_bank_valid  (port_bank_valid[p]),
+          .port_bank_index  (port_bank_index[p]),
+          .port_bank_urgent (port_bank_urgent[p]),
+          .port_bank_write  (port_bank_write[p]),
+          .port_bank_partial(port_bank_partial[p]),
+          .bank_port_grant  (xbar_port_grant[p]),
+          .port_bank_entry  (port_bank_entry[p])
+      );
+
+      assign ret_grant[p] = xbar_port_grant[p];
+      assign ret_bank[p] = port_bank_index[p];
+      assign window_bank_req[p] = '0;
+      assign window_bank_urgent[p] = '0;
+      assign window_bank_partial[p] = '0;
+      assign window_port_wdone[p] = '0;
+      for (genvar b = 0; b < BANKS; b++) begin : g_entry
+        assign window_bank_entry[p][b] = '0;
+      end
+    end
   end
 
-  // Route each head to its bank
+  // Route each head, or each competing window slot, to its bank
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < PORTS; p++) begin
-        xbar_port_req[b][p] = port_bank_valid[p] && (port_bank_index[p] == BANK_W'(b));
+        if (p >= SPM_PORT_DMA_WR0) begin
+          xbar_port_req[b][p] = window_bank_req[p][b];
+          xbar_port_urgent[b][p] = window_bank_urgent[p][b];
+          xbar_port_partial[b][p] = window_bank_partial[p][b];
+          xbar_port_entry[b][p] = window_bank_entry[p][b];
+        end else begin
+          xbar_port_req[b][p] = port_bank_valid[p] && (port_bank_index[p] == BANK_W'(b));
+          xbar_port_urgent[b][p] = port_bank_urgent[p];
+          xbar_port_partial[b][p] = port_bank_partial[p];
+          xbar_port_entry[b][p] = port_bank_entry[p];
+        end
+      end
+    end
+  end
+
+  // Give each window its grants bank by bank
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_window_grant[p][b] = bank_port_grant[b][p];
       end
     end
   end
@@ -92,9 +168,9 @@ module dv_spm
         .clk              (clk),
         .rst_n            (rst_n),
         .port_bank_req    (xbar_port_req[b]),
-        .port_bank_urgent (port_bank_urgent),
-        .port_bank_partial(port_bank_partial),
-        .port_bank_entry  (port_bank_entry),
+        .port_bank_urgent (xbar_port_urgent[b]),
+        .port_bank_partial(xbar_port_partial[b]),
+        .port_bank_entry  (xbar_port_entry[b]),
         .bank_port_grant  (bank_port_grant[b]),
         .bank_port_rdata  (bank_port_rdata[b])
     );
@@ -107,13 +183,18 @@ module dv_spm
     ) u_ret (
         .clk             (clk),
         .rst_n           (rst_n),
-        .bank_ret_grant  (xbar_port_grant[p]),
+        .bank_ret_grant  (ret_grant[p]),
         .port_ret_write  (port_bank_write[p]),
         .port_ret_partial(port_bank_partial[p]),
-        .port_ret_bank   (port_bank_index[p]),
+        .port_ret_bank   (ret_bank[p]),
         .bank_port_rdata (bank_port_rdata),
-        .spm_port_rsp    (spm_port_rsp[p])
+        .spm_port_rsp    (ret_port_rsp[p])
     );
+
+    // Take a window's commit count from the window
+    assign spm_port_rsp[p].rvalid = ret_port_rsp[p].rvalid;
+    assign spm_port_rsp[p].rdata  = ret_port_rsp[p].rdata;
+    assign spm_port_rsp[p].wdone  = ret_port_rsp[p].wdone | window_port_wdone[p];
   end
 
 endmodule

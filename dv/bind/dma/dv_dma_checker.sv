@@ -81,6 +81,43 @@ module dv_dma_checker
     end
   end
 
+  // Track the IDs in flight, from AR to the last R beat and from AW to B
+  logic [DMA_RD_IDS-1:0] read_ids_q;
+  logic [DMA_WR_IDS-1:0] write_ids_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ids_q  <= '0;
+      write_ids_q <= '0;
+    end else begin
+      for (int i = 0; i < DMA_RD_IDS; i++) begin
+        if (ar_fire && dma_mux_ar.id == AXI_ID_W'(i)) begin
+          read_ids_q[i] <= 1'b1;
+        end else if (r_last_fire && mux_dma_r.id == AXI_ID_W'(i)) begin
+          read_ids_q[i] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < DMA_WR_IDS; i++) begin
+        if (aw_fire && dma_mux_aw.id == AXI_ID_W'(i)) begin
+          write_ids_q[i] <= 1'b1;
+        end else if (b_fire && mux_dma_b.id == AXI_ID_W'(i)) begin
+          write_ids_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Reuse no read or write ID while a burst on it is outstanding
+  a_read_id_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !read_ids_q[dma_mux_ar.id[$clog2(
+      DMA_RD_IDS
+  )-1:0]]);
+  a_write_id_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire |-> !write_ids_q[dma_mux_aw.id[$clog2(
+      DMA_WR_IDS
+  )-1:0]]);
+
   // Hold AXI requests until taken
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

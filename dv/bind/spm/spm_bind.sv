@@ -51,3 +51,35 @@ bind dv_spm_bank dv_spm_bank_checker #(
     .ram_read_q(ram_read_q),
     .ram_rmw_q (ram_rmw_q)
 );
+
+bind dv_spm_window dv_spm_window_checker #(
+    .BANKS       (BANKS),
+    .SLOTS       (SLOTS),
+    .TAGS        (TAGS),
+    .TAG_W       (TAG_W),
+    .COUNT_W     (COUNT_W),
+    .SLOT_COUNT_W(SLOT_COUNT_W),
+    .BANK_W      (BANK_W)
+) u_dv_spm_window_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .port_spm_valid   (port_spm_valid),
+    .spm_port_ready   (spm_port_ready),
+    .port_spm_req     (port_spm_req),
+    .window_bank_req  (window_bank_req),
+    .bank_window_grant(bank_window_grant),
+    .window_ret_read  (window_ret_read),
+    .window_port_wdone(window_port_wdone),
+    .slot_valid_q     (slot_valid_q),
+    .slot_write_q     (slot_write_q),
+    .slot_eligible    (slot_eligible),
+    .slot_grant       (slot_grant),
+    .slot_push        (slot_push),
+    .slot_rank        (slot_rank),
+    .slot_bank_q      (slot_bank_q),
+    .tag_retire       (tag_retire),
+    .tag_retire_q     (tag_retire_q),
+    .tag_count_q      (tag_count_q),
+    .slot_count_q     (slot_count_q),
+    .retire_writes    (retire_writes)
+);

@@ -85,3 +85,12 @@ dma_walk_MODULE := test_dma
 dma_walk_DIR := dv/tests/dma
 dma_walk_TESTCASE := walk_sizes
 dma_walk_SEED := 9
+
+# Abort at every cycle of a descriptor's start
+TESTS += dma_abort_states
+dma_abort_states_KIND := cocotb
+dma_abort_states_TOP := dv_dma_tb
+dma_abort_states_FILES := $(DMA_TEST_FILES)
+dma_abort_states_MODULE := test_dma_abort_states
+dma_abort_states_DIR := dv/tests/dma
+dma_abort_states_SEED := 31
