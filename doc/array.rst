@@ -52,6 +52,77 @@ the bytes read per row are ``32 * ceil(ceil(K / 32) * block_bytes / 32)``
 (for BF16, ``32 * ceil(8 * ceil(K / 4) / 32)``). Bytes read that hold no
 element are ignored.
 
+Transposed operands
+~~~~~~~~~~~~~~~~~~~
+
+In the training build a GEMM can read a BF16 operand that is stored
+transposed, as a backward pass needs it. With ``trans_a`` set, A is stored
+[K][M] and element A[m][k] is the BF16 value at ``a_addr + k * a_pitch + 2 *
+m``, so ``a_pitch`` is the distance between stored rows. ``trans_b`` does
+the same for B with ``b_addr``, ``b_pitch`` and N. Only BF16 operands can be
+transposed, and CONV and DWCONV have no transpose.
+
+Each stored row ``k`` below K is read in whole words from its first word up
+to the word that holds element M-1 (N-1 for B), which is ``32 * ceil(2 * M /
+32)`` bytes per stored row. Stored rows at and past K are never read, and the
+elements past K in the last K-step are zero, as for an untransposed
+operand. Elements at and past M (N) that share a word with a tile's
+elements are read and ignored.
+
+A transposed operand does not pass through the lanes. Each side has a
+transpose stage, which only the training build contains. The A stage has
+one reader per A lane, and reader ``r`` reads the stored rows ``k`` with ``k
+mod 16 = r`` through the scratchpad port of lane ``r``. A lane lends its port
+whenever it has no read of its own, and during a transposed tile it has
+none. The B stage works the same way with 8 readers on the B lanes' ports.
+One stored row gives one word per tile: for the stripe of A that starts at
+row ``m0``, word ``(a_addr + k * a_pitch + 2 * m0) / 32`` holds the 16
+elements of stored row ``k``. The 8 columns of a B tile fill half a word,
+and the B stage keeps that half. The stage collects the words of stored
+rows ``4b`` to ``4b + 3`` from four readers and hands every lane the four
+elements of its own row or column as K-step ``b``, one K-step per cycle.
+
+================================ =========================================
+Buffer                           Size
+================================ =========================================
+Words per reader, in flight or   4 of 256 bits for A, 8 of 128 bits
+waiting                          for B
+K-step assembly register         4 words
+Tiles queued per stage           8, the same as the lanes
+================================ =========================================
+
+A transposed side therefore reads 4 words per cycle. Each A lane port
+carries one read every four cycles, the load of an untransposed BF16
+operand, and each B lane port one read every two cycles. Each side requests
+16 consecutive stored rows in every four cycles, and each bank serves one of
+them per cycle. Stored row ``k`` of a tile is word ``w0 + k * P``, where
+``P`` is the pitch in words, so the pitch decides how these rows spread over
+the banks of `Scratchpad`_. The table gives the largest number of 16
+consecutive stored rows that share a bank, over every start address, and
+the rate that this bounds.
+
+================================ ============= ===========================
+Pitch of the stored rows         Rows in one   Rate bound from the banks
+                                 bank, of 16
+================================ ============= ===========================
+64 B to 2 KiB, a power of two    1             full
+32 B, 4 KiB                      2             full
+8 KiB                            4             full for one side alone
+16 KiB                           8             half
+992 B, 1,056 B, 1,984 B,         16            a quarter
+2,112 B, 32 KiB
+================================ ============= ===========================
+
+Of the 1,024 pitches from 32 bytes to 32 KiB, 392 put at most 2 of 16 rows
+in one bank, 954 at most 4, and 9 put all 16 in one bank. Pad the pitch of
+a tensor that is read transposed to a power of two, or to another value
+with at most 2 rows in one bank, because the reads of A and B share the
+banks when both operands are transposed.
+
+In a reduced build with ``L`` lanes on a side and ``L`` below 4, that side's
+stage reads at most ``L`` words per cycle, so a transposed operand there runs
+at no more than ``L / 4`` of the full rate.
+
 GEMM result
 ~~~~~~~~~~~
 
@@ -72,20 +143,22 @@ destination of the results.
 Result stores to system memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the training build a GEMM with ``out_kind`` 1 stores C to system memory
-instead of the scratchpad. C[m][n] is then the FP32 value at
-``out_mem_addr + m * out_pitch + 4 * n``. Each row of a tile (the up to 8
-results of one C row) is one AXI burst of a single 64-byte beat on write ID
-33, whose address is the row's first byte and whose WSTRB covers exactly
-its columns. With ``acc=load`` the partial sums are still read from
-``out_addr`` in the scratchpad, with the same ``out_pitch``.
+In the training build a GEMM, CONV or DWCONV with ``out_kind`` 1 stores its
+results to system memory instead of the scratchpad. C[m][n] of a GEMM is
+then the FP32 value at ``out_mem_addr + m * out_pitch + 4 * n``, and the
+result of output pixel ``p`` and channel ``o`` of a convolution is the FP32
+value at ``out_mem_addr + p * out_pitch + 4 * o``. Each row of a tile (the
+up to 8 results of one C row or output pixel) is one AXI burst of a single
+64-byte beat on write ID 33, whose address is the row's first byte and whose
+WSTRB covers exactly its columns. Rows are stored in the order of the tile
+walk. With ``acc=load`` the partial sums are still read from ``out_addr`` in
+the scratchpad, with the same ``out_pitch``.
 
-The GEMM retires once the B responses of all its stores have arrived. A
-store that gets SLVERR or DECERR does not stop the GEMM. It retires with
+The descriptor retires once the B responses of all its stores have arrived.
+A store that gets SLVERR or DECERR does not stop it. It retires with
 ``ERR_OUT_WR_SLVERR`` or ``ERR_OUT_WR_DECERR`` and, as the faulting
 address, the address of the first failing burst in store order, and the
-command processor then aborts the job. CONV and DWCONV have no memory
-address field and always store to the scratchpad.
+command processor then aborts the job.
 
 Legality
 ~~~~~~~~
@@ -97,11 +170,13 @@ of this table that fails gives the error code.
 Error             Rule that fails
 ================= ========================================================
 ``ERR_RESERVED``  A reserved field is not 0
-``ERR_TRAINING``  ``out_kind`` is 1, or either format is BF16, in the
-                  inference build
+``ERR_TRAINING``  ``out_kind`` is 1, either format is BF16, or
+                  ``trans_a`` or ``trans_b`` is set, in the inference
+                  build
 ``ERR_FORMAT``    A format code is 7 or above; MXINT8 is paired with
                   anything but MXINT8; BF16 is paired with anything but
-                  BF16
+                  BF16; ``trans_a`` is set and ``fmt_a`` is not BF16, or
+                  ``trans_b`` is set and ``fmt_b`` is not BF16
 ``ERR_FIELD``     ``m``, ``n`` or ``k`` is 0; ``panel`` is 0; ``M`` is
                   above 1 and ``out_pitch`` is below ``4 * N``; a byte read
                   or written in the scratchpad (the rows of A and B as
@@ -116,11 +191,18 @@ Error             Rule that fails
 The formats MXFP8 E5M2 and E4M3, MXFP6 E3M2 and E2M3, and MXFP4 E2M1 can be
 paired in any combination, including mixed ones such as E4M3 against E2M3.
 
+A transposed operand (training build) is read as ``K`` stored rows of
+``32 * ceil(2 * M / 32)`` bytes for A, or ``32 * ceil(2 * N / 32)`` for B,
+so its rows as read run from ``a_addr`` to ``a_addr + (K - 1) * a_pitch +
+32 * ceil(2 * M / 32) - 1`` (likewise for B). The scratchpad rule of
+``ERR_FIELD`` applies to that range.
+
 The GEMM footprint that the command processor compares is the union of the
-A and B rows as read, both scale ranges and, for ``acc=load``, the C range
-in the scratchpad on the read side, and the C range on the write side, in
-the scratchpad or, for ``out_kind`` 1, in system memory. Each range runs
-from the first byte of the first row to the last byte of the last row.
+A and B rows as read (for a transposed operand, the range above), both
+scale ranges and, for ``acc=load``, the C range in the scratchpad on the
+read side, and the C range on the write side, in the scratchpad or, for
+``out_kind`` 1, in system memory. Each range runs from the first byte of
+the first row to the last byte of the last row.
 
 Tile walk
 ~~~~~~~~~
@@ -153,7 +235,9 @@ kernel taps in the order ``(ky, kx)`` and, within each tap, over the input
 channels in whole blocks of 32. A tap contributes ``ceil(C / 32)`` blocks,
 where ``C`` is ``c_in``, and channels at and past ``C`` in its last block
 are replaced by zero in both operands. No block therefore holds channels of
-two pixels.
+two pixels. A BF16 block of 32 channels takes 64 bytes and enters the array
+as 8 K-steps of 4 channels, so a BF16 tap takes ``8 * ceil(C / 32)``
+K-steps.
 
 The input is stored NHWC. Pixel (``y``, ``x``) starts at ``ifm_addr + (y *
 in_w + x) * pixel_pitch`` and holds its channels as blocks, packed like a
@@ -173,8 +257,9 @@ feed output pixel (``oy``, ``ox``) through tap (``ky``, ``kx``). When that
 position is outside the input, the tap's A blocks hold zero elements and
 nothing is read. A zero element times an Inf or NaN weight still gives NaN,
 as `Numerics`_ specifies. The result of output pixel ``p`` and channel
-``o`` is an FP32 value at ``out_addr + p * out_pitch + 4 * o``, and
-``acc=load`` reads it from there first, as for GEMM.
+``o`` is an FP32 value at ``out_addr + p * out_pitch + 4 * o``, or in
+system memory for ``out_kind`` 1, and ``acc=load`` reads it from
+``out_addr`` first, as for GEMM.
 
 The output pixels are cut into stripes of 16 and the output channels into
 tiles of 8. The array runs every channel tile of a stripe before the next
@@ -189,9 +274,12 @@ output pixels by 8 consecutive channels that start at a multiple of 8. Each
 tap is one K-step, in which PE (``i``, ``j``) multiplies channel ``j`` of
 pixel ``i`` by the same channel of the tap's weights, with the scales of
 both blocks. Every product is a block of its own, and block ``t`` is the
-product of tap ``t``. A tap outside the input gives a zero product. The
-result of output pixel ``p`` and channel ``c`` is at ``out_addr + p *
-out_pitch + 4 * c``.
+product of tap ``t``. A tap outside the input gives a zero product. For
+BF16 a lane reads the tile's 8 channels as the 16 bytes at byte ``2 * c0``
+of the pixel or tap, where ``c0`` is the tile's first channel, and there are
+no scales. The result of output pixel ``p`` and channel ``c`` is at
+``out_addr + p * out_pitch + 4 * c``, or in system memory for ``out_kind``
+1.
 
 The command processor checks CONV and DWCONV like GEMM, with these rules:
 
@@ -201,17 +289,60 @@ Error             Rule that fails
 ``ERR_RESERVED``  A reserved field is not 0
 ``ERR_TRAINING``  ``out_kind`` is 1, or either format is BF16, in the
                   inference build
-``ERR_FORMAT``    As for GEMM
-``ERR_FIELD``     ``out_kind`` is 1; ``stride_m1`` is above 3;
-                  ``kernel_h_m1`` or ``kernel_w_m1`` is 7; ``c_in``,
-                  ``c_out``, ``in_h``, ``in_w``, ``out_h`` or ``out_w`` is
-                  0; a DWCONV's ``c_out`` differs from ``c_in``; there is
-                  more than one output pixel and ``out_pitch`` is below 4
-                  times the output channels; a byte read or written lies at
-                  or above the scratchpad size
+``ERR_FORMAT``    The format pair is refused, as for GEMM
+``ERR_FIELD``     ``stride_m1`` is above 3; ``kernel_h_m1`` or
+                  ``kernel_w_m1`` is 7; ``c_in``, ``c_out``, ``in_h``,
+                  ``in_w``, ``out_h`` or ``out_w`` is 0; a DWCONV's
+                  ``c_out`` differs from ``c_in``; there is more than one
+                  output pixel and ``out_pitch`` is below 4 times the
+                  output channels; a byte read or written in the
+                  scratchpad lies at or above the scratchpad size; for
+                  ``out_kind`` 1, the last byte of the output lies at or
+                  above 2^64
 ``ERR_ALIGN``     ``ifm_addr``, ``w_addr``, ``out_addr``, ``pixel_pitch``,
-                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32
+                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32, or
+                  ``out_kind`` is 1 and ``out_mem_addr`` is not
 ================= ========================================================
+
+The scratchpad rule of ``ERR_FIELD`` counts the input pixels that some
+output uses and no others. Along the rows, the highest input row read is the
+largest ``oy * stride - pad + ky`` below ``in_h``. When the output does not
+reach past the input, that is ``(out_h - 1) * stride - pad + kernel_h - 1``.
+When it does, it is ``in_h - 1``, unless the stride is larger than the
+kernel and ``r = (in_h - 1 + pad) mod stride`` is ``kernel_h`` or more, in
+which case it is ``in_h - 1 - (r - kernel_h + 1)``. Columns follow the same
+rule with ``in_w``, ``out_w`` and ``kernel_w``. When no row or no column is
+read, neither the pixels nor their scales are. With ``P`` the highest row
+read times ``in_w`` plus the highest column read, the ranges of a CONV or
+DWCONV run from their base address to these last bytes:
+
+==================== ==========================================================
+Range                Last byte
+==================== ==========================================================
+Input pixels         ``ifm_addr + P * pixel_pitch + pixel_bytes - 1``
+Input scales         ``ifm_scale_addr + P * ifm_scale_pitch + ceil(C / 32) - 1``
+                     (not read for BF16)
+CONV weights         ``w_addr + (c_out - 1) * w_pitch + taps * tap_bytes - 1``
+CONV weight scales   ``w_scale_addr + (c_out - 1) * w_scale_pitch + taps *
+                     ceil(C / 32) - 1`` (not read for BF16)
+DWCONV weights       ``w_addr + (taps - 1) * w_pitch + tap_bytes - 1``
+DWCONV weight scales ``w_scale_addr + (taps - 1) * w_scale_pitch + ceil(C /
+                     32) - 1`` (not read for BF16)
+Results              ``out_addr + (out_h * out_w - 1) * out_pitch + 4 * K - 1``
+==================== ==========================================================
+
+Here ``C`` is ``c_in``, ``K`` is ``c_out`` for CONV and ``c_in`` for
+DWCONV, ``taps`` is ``kernel_h * kernel_w``, and ``pixel_bytes`` and
+``tap_bytes`` are the read lengths of a pixel in ``fmt_a`` and of a tap in
+``fmt_b``. The results range is read for ``acc=load`` and written for
+``out_kind`` 0. With ``out_kind`` 1 the output goes to system memory,
+where its last byte is
+``out_mem_addr + (out_h * out_w - 1) * out_pitch + 4 * K - 1``.
+
+The CONV and DWCONV footprint that the command processor compares is the
+bounding range of the ranges read in the scratchpad on the read side, and
+the results range on the write side, in the scratchpad or, for ``out_kind``
+1, in system memory.
 
 Rate
 ~~~~
@@ -282,6 +413,32 @@ scratchpad reads (the pixel's word and its scale word), so DWCONV is bound
 by the lanes' ports at one tap every two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
 to done) and a 3x3 one 36% (31 MACs per cycle), where the 9-step tiles are
 also bound by the drain.
+
+Transposed BF16 operands keep the BF16 rate. The testbench ran a BF16 GEMM
+of 32 by 16 outputs with K = 1,024 (256 K-steps per tile) untransposed and
+with A, B or both transposed. The stored rows of a transposed A were 64
+bytes apart and those of a transposed B 32 bytes apart. Each run was made
+against three scratchpad models: the one above, the same with ready dropped
+on 20% of cycles and reads answered after 6 to 8 cycles, and a model of the
+32 banks with the XOR mapping, two-entry port queues, one round-robin grant
+per bank and cycle, and reads answered 5 cycles after their grant.
+
+=================== ============== ============ ============== ============
+Operands            Model          Busy cycles  MACs per       Untransposed
+                                   of the array cycle          busy
+=================== ============== ============ ============== ============
+A transposed        Ideal          100%         488            100%
+B transposed        Ideal          100%         488            100%
+Both transposed     Ideal          100%         488            100%
+Both transposed     20% stalls     100%         483            100%
+Both transposed     Banks          100%         488            100%
+=================== ============== ============ ============== ============
+
+The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
+done in the three models. The bank table under `Transposed operands`_ comes
+from the address mapping, not from a run, and the same pitch rule applies to
+the rows of an untransposed operand, whose 16 lanes each read one word every
+four K-steps.
 
 Laying out a GEMM job
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 rtl/array/dv_array_pkg.sv
 rtl/array/dv_stream_unpack.sv
 rtl/array/dv_stream_lane.sv
+rtl/array/dv_stream_transpose.sv
 rtl/array/dv_stream_conv.sv
 rtl/array/dv_stream_walk.sv
 rtl/array/dv_stream_issue.sv

@@ -2,7 +2,8 @@
 
 module dv_array
   import dv_pkg::dv_axi_ax_t, dv_pkg::dv_axi_w_t, dv_pkg::dv_axi_b_t, dv_pkg::dv_eng_cmd_t, dv_pkg::dv_eng_done_t,
-      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t;
+      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t,
+      dv_pkg::SPM_WADDR_W, dv_pkg::SPM_WORD_W;
   import dv_array_pkg::*;
 #(
     parameter int unsigned ROWS     = dv_pkg::ROWS,
@@ -51,66 +52,98 @@ module dv_array
   localparam int unsigned ROW_DEPTH = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned RELOAD_START_DELAY = 3;
+  // Size each transpose reader for 64 stored rows per side, which covers
+  // the read latency at 4 rows per cycle
+  localparam int unsigned A_TRANS_DEPTH = (ROWS >= 16) ? 4 : 64 / ROWS;
+  localparam int unsigned B_TRANS_DEPTH = (COLS >= 16) ? 4 : 64 / COLS;
 
-  logic                                                 flush;
+  logic                                                     flush;
 
-  logic                                                 walk_a_tile_valid;
-  logic                                                 walk_b_tile_valid;
-  logic                                                 walk_issue_tile_valid;
-  logic                                                 walk_out_tile_valid;
-  dv_lane_tile_t                                        walk_a_tile;
-  dv_lane_row_t   [        ROWS-1:0]                    walk_a_rows;
-  dv_lane_tile_t                                        walk_b_tile;
-  dv_issue_tile_t                                       walk_issue_tile;
-  dv_out_tile_t                                         walk_out_tile;
-  logic           [        ROWS-1:0]                    a_walk_tile_ready;
-  logic           [        COLS-1:0]                    b_walk_tile_ready;
-  logic                                                 issue_walk_tile_ready;
-  logic                                                 reload_walk_tile_ready;
-  logic                                                 walk_idle;
+  logic                                                     walk_a_tile_valid;
+  logic                                                     walk_b_tile_valid;
+  logic                                                     walk_issue_tile_valid;
+  logic                                                     walk_out_tile_valid;
+  dv_lane_tile_t                                            walk_a_tile;
+  dv_lane_row_t   [        ROWS-1:0]                        walk_a_rows;
+  dv_lane_tile_t                                            walk_b_tile;
+  dv_issue_tile_t                                           walk_issue_tile;
+  dv_out_tile_t                                             walk_out_tile;
+  logic           [        ROWS-1:0]                        a_walk_tile_ready;
+  logic           [        COLS-1:0]                        b_walk_tile_ready;
+  logic                                                     issue_walk_tile_ready;
+  logic                                                     reload_walk_tile_ready;
+  logic                                                     walk_idle;
 
-  logic           [        ROWS-1:0]                    a_issue_block_valid;
-  logic           [        ROWS-1:0][BLOCK_W-1:0]       a_issue_block_data;
-  logic           [        ROWS-1:0][        7:0]       a_issue_block_scale;
-  logic           [        COLS-1:0]                    b_issue_block_valid;
-  logic           [        COLS-1:0][BLOCK_W-1:0]       b_issue_block_data;
-  logic           [        COLS-1:0][        7:0]       b_issue_block_scale;
-  logic                                                 issue_a_block_ready;
-  logic                                                 issue_b_block_ready;
-  logic           [        ROWS-1:0]                    a_lane_idle;
-  logic           [        COLS-1:0]                    b_lane_idle;
+  // Only the training build has transpose stages
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                     walk_ta_seg_valid;
+  logic                                                     walk_tb_seg_valid;
+  dv_trans_seg_t                                            walk_ta_seg;
+  dv_trans_seg_t                                            walk_tb_seg;
+  logic                                                     ta_walk_seg_ready;
+  logic                                                     tb_walk_seg_ready;
+  logic           [        ROWS-1:0]                        ta_lane_req_valid;
+  logic           [        ROWS-1:0][SPM_WADDR_W-1:0]       ta_lane_req_addr;
+  logic           [        ROWS-1:0]                        a_trans_req_ready;
+  logic           [        ROWS-1:0]                        a_trans_rsp_valid;
+  logic           [        COLS-1:0]                        tb_lane_req_valid;
+  logic           [        COLS-1:0][SPM_WADDR_W-1:0]       tb_lane_req_addr;
+  logic           [        COLS-1:0]                        b_trans_req_ready;
+  logic           [        COLS-1:0]                        b_trans_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     ta_issue_block_valid;
+  logic           [        ROWS-1:0][           63:0]       ta_issue_block_data;
+  logic                                                     tb_issue_block_valid;
+  logic           [        COLS-1:0][           63:0]       tb_issue_block_data;
+  logic                                                     ta_idle;
+  logic                                                     tb_idle;
+  logic           [        ROWS-1:0]                        a_block_valid;
+  logic           [        ROWS-1:0][    BLOCK_W-1:0]       a_block_data;
+  logic           [        COLS-1:0]                        b_block_valid;
+  logic           [        COLS-1:0][    BLOCK_W-1:0]       b_block_data;
 
-  logic                                                 issue_tile_start;
-  dv_step_ctl_t                                         issue_ctl;
-  dv_lane_step_t  [        ROWS-1:0]                    issue_a;
-  dv_lane_step_t  [        COLS-1:0]                    issue_b;
-  logic                                                 issue_idle;
+  logic           [        ROWS-1:0]                        a_issue_block_valid;
+  logic           [        ROWS-1:0][    BLOCK_W-1:0]       a_issue_block_data;
+  logic           [        ROWS-1:0][            7:0]       a_issue_block_scale;
+  logic           [        COLS-1:0]                        b_issue_block_valid;
+  logic           [        COLS-1:0][    BLOCK_W-1:0]       b_issue_block_data;
+  logic           [        COLS-1:0][            7:0]       b_issue_block_scale;
+  logic                                                     issue_a_block_ready;
+  logic                                                     issue_b_block_ready;
+  logic           [        ROWS-1:0]                        a_lane_idle;
+  logic           [        COLS-1:0]                        b_lane_idle;
 
-  dv_step_ctl_t   [        ROWS-1:0]                    skew_ctl;
-  dv_lane_step_t  [        ROWS-1:0]                    skew_a;
+  logic                                                     issue_tile_start;
+  dv_step_ctl_t                                             issue_ctl;
+  dv_lane_step_t  [        ROWS-1:0]                        issue_a;
+  dv_lane_step_t  [        COLS-1:0]                        issue_b;
+  logic                                                     issue_idle;
 
-  logic           [        ROWS-1:0]                    reload_grid_valid;
-  logic           [        COLS-1:0][       31:0]       reload_grid_data;
-  logic                                                 reload_issue_grant;
-  logic                                                 reload_drain_tile_valid;
-  dv_out_tile_t                                         reload_drain_tile;
-  logic                                                 drain_reload_tile_ready;
-  logic                                                 reload_idle;
+  dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
+  dv_lane_step_t  [        ROWS-1:0]                        skew_a;
 
-  logic           [        ROWS-1:0]                    grid_drain_done;
-  logic           [        ROWS-1:0][   COLS-1:0][31:0] grid_drain_phase0;
-  logic           [        ROWS-1:0][   COLS-1:0][31:0] grid_drain_phase1;
+  logic           [        ROWS-1:0]                        reload_grid_valid;
+  logic           [        COLS-1:0][           31:0]       reload_grid_data;
+  logic                                                     reload_issue_grant;
+  logic                                                     reload_drain_tile_valid;
+  dv_out_tile_t                                             reload_drain_tile;
+  logic                                                     drain_reload_tile_ready;
+  logic                                                     reload_idle;
 
-  logic                                                 drain_tile_drained;
-  logic           [$clog2(ROWS)-1:0]                    drain_row;
-  logic                                                 drain_writer_row_valid;
-  dv_out_row_t                                          drain_writer_row;
-  logic                                                 writer_drain_row_ready;
-  logic           [ ROW_COUNT_W-1:0]                    writer_drain_row_count;
-  logic                                                 drain_idle;
+  logic           [        ROWS-1:0]                        grid_drain_done;
+  logic           [        ROWS-1:0][       COLS-1:0][31:0] grid_drain_phase0;
+  logic           [        ROWS-1:0][       COLS-1:0][31:0] grid_drain_phase1;
+
+  logic                                                     drain_tile_drained;
+  logic           [$clog2(ROWS)-1:0]                        drain_row;
+  logic                                                     drain_writer_row_valid;
+  dv_out_row_t                                              drain_writer_row;
+  logic                                                     writer_drain_row_ready;
+  logic           [ ROW_COUNT_W-1:0]                        writer_drain_row_count;
+  logic                                                     drain_idle;
 
 
-  logic                                                 writer_idle;
+  logic                                                     writer_idle;
 
   // Abort flushes every stage until the engine is idle
   assign flush = cmd_array_abort;
@@ -134,6 +167,12 @@ module dv_array
       .walk_b_tile_valid    (walk_b_tile_valid),
       .b_walk_tile_ready    (&b_walk_tile_ready),
       .walk_b_tile          (walk_b_tile),
+      .walk_ta_seg_valid    (walk_ta_seg_valid),
+      .ta_walk_seg_ready    (ta_walk_seg_ready),
+      .walk_ta_seg          (walk_ta_seg),
+      .walk_tb_seg_valid    (walk_tb_seg_valid),
+      .tb_walk_seg_ready    (tb_walk_seg_ready),
+      .walk_tb_seg          (walk_tb_seg),
       .walk_issue_tile_valid(walk_issue_tile_valid),
       .issue_walk_tile_ready(issue_walk_tile_ready),
       .walk_issue_tile      (walk_issue_tile),
@@ -146,8 +185,10 @@ module dv_array
   // Operand lanes
   for (genvar i = 0; i < ROWS; i++) begin : g_a_lane
     dv_stream_lane #(
-        .LANE      (i),
-        .TILE_DEPTH(SEGMENT_DEPTH)
+        .LANE        (i),
+        .TILE_DEPTH  (SEGMENT_DEPTH),
+        .SHARED      (TRAINING),
+        .SHARED_DEPTH(A_TRANS_DEPTH)
     ) u_lane (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -160,6 +201,10 @@ module dv_array
         .spm_lane_req_ready    (spm_array_a_ready[i]),
         .lane_spm_req          (array_spm_a_req[i]),
         .spm_lane_rsp          (spm_array_a_rsp[i]),
+        .trans_lane_req_valid  (ta_lane_req_valid[i]),
+        .trans_lane_req_addr   (ta_lane_req_addr[i]),
+        .lane_trans_req_ready  (a_trans_req_ready[i]),
+        .lane_trans_rsp_valid  (a_trans_rsp_valid[i]),
         .lane_issue_block_valid(a_issue_block_valid[i]),
         .issue_lane_block_ready(issue_a_block_ready),
         .lane_issue_block_data (a_issue_block_data[i]),
@@ -170,8 +215,10 @@ module dv_array
 
   for (genvar j = 0; j < COLS; j++) begin : g_b_lane
     dv_stream_lane #(
-        .LANE      (j),
-        .TILE_DEPTH(SEGMENT_DEPTH)
+        .LANE        (j),
+        .TILE_DEPTH  (SEGMENT_DEPTH),
+        .SHARED      (TRAINING),
+        .SHARED_DEPTH(B_TRANS_DEPTH)
     ) u_lane (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -184,12 +231,98 @@ module dv_array
         .spm_lane_req_ready    (spm_array_b_ready[j]),
         .lane_spm_req          (array_spm_b_req[j]),
         .spm_lane_rsp          (spm_array_b_rsp[j]),
+        .trans_lane_req_valid  (tb_lane_req_valid[j]),
+        .trans_lane_req_addr   (tb_lane_req_addr[j]),
+        .lane_trans_req_ready  (b_trans_req_ready[j]),
+        .lane_trans_rsp_valid  (b_trans_rsp_valid[j]),
         .lane_issue_block_valid(b_issue_block_valid[j]),
         .issue_lane_block_ready(issue_b_block_ready),
         .lane_issue_block_data (b_issue_block_data[j]),
         .lane_issue_block_scale(b_issue_block_scale[j]),
         .lane_idle             (b_lane_idle[j])
     );
+  end
+
+  // Transpose stages of the training build, one per side, on the ports of
+  // that side's lanes
+  if (TRAINING) begin : g_transpose
+    logic [ROWS-1:0][SPM_WORD_W-1:0] a_rdata;
+    logic [COLS-1:0][SPM_WORD_W-1:0] b_rdata;
+
+    for (genvar i = 0; i < ROWS; i++) begin : g_a_port
+      assign a_rdata[i] = spm_array_a_rsp[i].rdata;
+    end
+    for (genvar j = 0; j < COLS; j++) begin : g_b_port
+      assign b_rdata[j] = spm_array_b_rsp[j].rdata;
+    end
+
+    dv_stream_transpose #(
+        .LANES    (ROWS),
+        .DEPTH    (A_TRANS_DEPTH),
+        .SEG_DEPTH(SEGMENT_DEPTH)
+    ) u_a_transpose (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .flush                  (flush),
+        .walk_trans_seg_valid   (walk_ta_seg_valid),
+        .trans_walk_seg_ready   (ta_walk_seg_ready),
+        .walk_trans_seg         (walk_ta_seg),
+        .trans_lane_req_valid   (ta_lane_req_valid),
+        .lane_trans_req_ready   (a_trans_req_ready),
+        .trans_lane_req_addr    (ta_lane_req_addr),
+        .lane_trans_rsp_valid   (a_trans_rsp_valid),
+        .lane_trans_rsp_data    (a_rdata),
+        .trans_issue_block_valid(ta_issue_block_valid),
+        .issue_trans_block_ready(issue_a_block_ready),
+        .trans_issue_block_data (ta_issue_block_data),
+        .trans_idle             (ta_idle)
+    );
+
+    dv_stream_transpose #(
+        .LANES    (COLS),
+        .DEPTH    (B_TRANS_DEPTH),
+        .SEG_DEPTH(SEGMENT_DEPTH)
+    ) u_b_transpose (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .flush                  (flush),
+        .walk_trans_seg_valid   (walk_tb_seg_valid),
+        .trans_walk_seg_ready   (tb_walk_seg_ready),
+        .walk_trans_seg         (walk_tb_seg),
+        .trans_lane_req_valid   (tb_lane_req_valid),
+        .lane_trans_req_ready   (b_trans_req_ready),
+        .trans_lane_req_addr    (tb_lane_req_addr),
+        .lane_trans_rsp_valid   (b_trans_rsp_valid),
+        .lane_trans_rsp_data    (b_rdata),
+        .trans_issue_block_valid(tb_issue_block_valid),
+        .issue_trans_block_ready(issue_b_block_ready),
+        .trans_issue_block_data (tb_issue_block_data),
+        .trans_idle             (tb_idle)
+    );
+  end else begin : g_no_transpose
+    assign ta_walk_seg_ready    = 1'b1;
+    assign tb_walk_seg_ready    = 1'b1;
+    assign ta_lane_req_valid    = '0;
+    assign ta_lane_req_addr     = '0;
+    assign tb_lane_req_valid    = '0;
+    assign tb_lane_req_addr     = '0;
+    assign ta_issue_block_valid = 1'b1;
+    assign ta_issue_block_data  = '0;
+    assign tb_issue_block_valid = 1'b1;
+    assign tb_issue_block_data  = '0;
+    assign ta_idle              = 1'b1;
+    assign tb_idle              = 1'b1;
+  end
+
+  // Merge lane and transpose blocks. The side that does not own a segment
+  // gives zero blocks for it, so an OR selects the other.
+  for (genvar i = 0; i < ROWS; i++) begin : g_a_merge
+    assign a_block_valid[i] = a_issue_block_valid[i] && ta_issue_block_valid;
+    assign a_block_data[i]  = a_issue_block_data[i] | BLOCK_W'(ta_issue_block_data[i]);
+  end
+  for (genvar j = 0; j < COLS; j++) begin : g_b_merge
+    assign b_block_valid[j] = b_issue_block_valid[j] && tb_issue_block_valid;
+    assign b_block_data[j]  = b_issue_block_data[j] | BLOCK_W'(tb_issue_block_data[j]);
   end
 
   // Block issue
@@ -204,13 +337,13 @@ module dv_array
       .walk_issue_tile_valid   (walk_issue_tile_valid),
       .issue_walk_tile_ready   (issue_walk_tile_ready),
       .walk_issue_tile         (walk_issue_tile),
-      .a_issue_block_valid     (a_issue_block_valid),
+      .a_issue_block_valid     (a_block_valid),
       .issue_a_block_ready     (issue_a_block_ready),
-      .a_issue_block_data      (a_issue_block_data),
+      .a_issue_block_data      (a_block_data),
       .a_issue_block_scale     (a_issue_block_scale),
-      .b_issue_block_valid     (b_issue_block_valid),
+      .b_issue_block_valid     (b_block_valid),
       .issue_b_block_ready     (issue_b_block_ready),
-      .b_issue_block_data      (b_issue_block_data),
+      .b_issue_block_data      (b_block_data),
       .b_issue_block_scale     (b_issue_block_scale),
       .reload_issue_grant      (reload_issue_grant),
       .drain_issue_tile_drained(drain_tile_drained),
@@ -338,7 +471,7 @@ module dv_array
       .writer_idle           (writer_idle)
   );
 
-  assign array_cmd_idle = walk_idle && (&a_lane_idle) && (&b_lane_idle) && issue_idle && reload_idle &&
-      drain_idle && writer_idle;
+  assign array_cmd_idle = walk_idle && (&a_lane_idle) && (&b_lane_idle) && ta_idle && tb_idle && issue_idle &&
+      reload_idle && drain_idle && writer_idle;
 
 endmodule

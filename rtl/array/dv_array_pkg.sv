@@ -21,6 +21,8 @@ package dv_array_pkg;
     dv_fmt_e                  fmt;
     logic [BLOCKS_W-1:0]      blocks;
     logic [TAIL_W-1:0]        tail;
+    logic [2:0]               dead;
+    logic                     wide;
     logic [WORDS_W-1:0]       row_words;
     logic [4:0]               lanes;
   } dv_lane_tile_t;
@@ -31,6 +33,17 @@ package dv_array_pkg;
     logic [SPM_WADDR_W-1:0] word;
     logic [SPM_ADDR_W-1:0]  scale;
   } dv_lane_row_t;
+
+  // Segment as seen by a transpose stage. Every segment is sent, and only
+  // those with trans set are read; the others give zero blocks.
+  typedef struct packed {
+    logic                  trans;
+    logic [SPM_ADDR_W-1:0] base;
+    logic [SPM_ADDR_W-1:0] pitch;
+    logic [15:0]           rows;
+    logic [BLOCKS_W-1:0]   blocks;
+    logic [4:0]            lanes;
+  } dv_trans_seg_t;
 
   // Tile as seen by the block issue
   typedef struct packed {

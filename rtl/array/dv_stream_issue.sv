@@ -79,6 +79,7 @@ module dv_stream_issue
         ))
           5'd6:    channel_pick = block >> (p * COLS * 6);
           5'd4:    channel_pick = block >> (p * COLS * 4);
+          5'd16:   channel_pick = block >> (p * COLS * 16);
           default: channel_pick = block >> (p * COLS * 8);
         endcase
       end

@@ -8,34 +8,45 @@ module dv_stream_lane
     parameter int unsigned DATA_DEPTH = 8,
     parameter int unsigned SCALE_DEPTH = 4,
     parameter int unsigned TILE_DEPTH = 4,
+    parameter bit SHARED = 1'b0,
+    parameter int unsigned SHARED_DEPTH = 4,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
-    localparam int unsigned TAG_DEPTH = DATA_DEPTH + SCALE_DEPTH,
+    localparam int unsigned TAG_DEPTH = DATA_DEPTH + SCALE_DEPTH + (SHARED ? SHARED_DEPTH : 0),
+    localparam int unsigned TAG_W = SHARED ? 2 : 1,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1),
     localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        flush,
-    input  logic                        walk_lane_tile_valid,
-    output logic                        lane_walk_tile_ready,
-    input  dv_lane_tile_t               walk_lane_tile,
-    input  dv_lane_row_t                walk_lane_row,
-    output logic                        lane_spm_req_valid,
-    input  logic                        spm_lane_req_ready,
-    output dv_spm_req_t                 lane_spm_req,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  logic                            walk_lane_tile_valid,
+    output logic                            lane_walk_tile_ready,
+    input  dv_lane_tile_t                   walk_lane_tile,
+    input  dv_lane_row_t                    walk_lane_row,
+    output logic                            lane_spm_req_valid,
+    input  logic                            spm_lane_req_ready,
+    output dv_spm_req_t                     lane_spm_req,
     // A read port gets no write commits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dv_spm_rsp_t                 spm_lane_rsp,
+    input  dv_spm_rsp_t                     spm_lane_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        lane_issue_block_valid,
-    input  logic                        issue_lane_block_ready,
-    output logic          [BLOCK_W-1:0] lane_issue_block_data,
-    output logic          [        7:0] lane_issue_block_scale,
-    output logic                        lane_idle
+    // Transpose reads use the port in the training build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                            trans_lane_req_valid,
+    input  logic          [SPM_WADDR_W-1:0] trans_lane_req_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            lane_trans_req_ready,
+    output logic                            lane_trans_rsp_valid,
+    output logic                            lane_issue_block_valid,
+    input  logic                            issue_lane_block_ready,
+    output logic          [    BLOCK_W-1:0] lane_issue_block_data,
+    output logic          [            7:0] lane_issue_block_scale,
+    output logic                            lane_idle
 );
 
-  localparam logic TAG_DATA = 1'b0;
-  localparam logic TAG_SCALE = 1'b1;
+  localparam logic [TAG_W-1:0] TAG_DATA = TAG_W'(0);
+  localparam logic [TAG_W-1:0] TAG_SCALE = TAG_W'(1);
+  localparam logic [TAG_W-1:0] TAG_SHARED = TAG_W'(2);
 
   // Per-lane tile command
   typedef struct packed {
@@ -47,6 +58,8 @@ module dv_stream_lane
     dv_fmt_e                fmt;
     logic [BLOCKS_W-1:0]    blocks;
     logic [TAIL_W-1:0]      tail;
+    logic [2:0]             dead;
+    logic                   wide;
   } lane_tile_t;
 
   lane_tile_t                      tile_mem_q          [TILE_DEPTH];
@@ -89,6 +102,7 @@ module dv_stream_lane
   logic                            req_load;
   logic                            req_take_scale;
   logic                            req_take_data;
+  logic                            req_take_shared;
 
   logic        [ DATA_COUNT_W-1:0] data_resv_q;
   logic        [SCALE_COUNT_W-1:0] scale_resv_q;
@@ -96,7 +110,8 @@ module dv_stream_lane
   logic                            scale_credit;
 
   logic                            tag_out_valid;
-  logic                            tag_out;
+  logic        [        TAG_W-1:0] tag_out;
+  logic        [        TAG_W-1:0] tag_in;
   // Room is reserved before the read, and the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            tag_in_ready;
@@ -145,6 +160,8 @@ module dv_stream_lane
     tile_new.fmt = walk_lane_tile.fmt;
     tile_new.blocks = walk_lane_tile.blocks;
     tile_new.tail = walk_lane_tile.tail;
+    tile_new.dead = walk_lane_tile.dead;
+    tile_new.wide = walk_lane_tile.wide;
   end
 
   always_ff @(posedge clk) begin
@@ -178,11 +195,16 @@ module dv_stream_lane
   assign req_take_scale = req_load && scale_req_want && scale_credit;
   assign req_take_data = req_load && !req_take_scale && data_req_want && data_credit;
 
+  // Lend the port to the transpose stage when the lane has no read of its own
+  assign lane_trans_req_ready = SHARED && req_load && !(scale_req_want && scale_credit) &&
+      !(data_req_want && data_credit);
+  assign req_take_shared = lane_trans_req_ready && trans_lane_req_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
     end else if (req_load) begin
-      req_valid_q <= req_take_scale || req_take_data;
+      req_valid_q <= req_take_scale || req_take_data || req_take_shared;
     end
   end
 
@@ -191,6 +213,8 @@ module dv_stream_lane
       req_addr_q <= scale_word_now;
     end else if (req_take_data) begin
       req_addr_q <= data_tile.row_word + SPM_WADDR_W'(data_count_q);
+    end else if (req_take_shared) begin
+      req_addr_q <= trans_lane_req_addr;
     end
   end
 
@@ -259,15 +283,17 @@ module dv_stream_lane
   end
 
   // Remember the kind of every read in flight
+  assign tag_in = req_take_scale ? TAG_SCALE : (req_take_data ? TAG_DATA : TAG_SHARED);
+
   dv_fifo #(
-      .WIDTH(1),
+      .WIDTH(TAG_W),
       .DEPTH(TAG_DEPTH)
   ) u_tag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (req_take_scale || req_take_data),
+      .in_valid (req_take_scale || req_take_data || req_take_shared),
       .in_ready (tag_in_ready),
-      .in_data  (req_take_scale ? TAG_SCALE : TAG_DATA),
+      .in_data  (tag_in),
       .out_valid(tag_out_valid),
       .out_ready(spm_lane_rsp.rvalid),
       .out_data (tag_out),
@@ -275,6 +301,9 @@ module dv_stream_lane
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // Hand the transpose stage its words
+  assign lane_trans_rsp_valid = SHARED && spm_lane_rsp.rvalid && (tag_out == TAG_SHARED);
 
   // Returned words
   dv_fifo #(
@@ -324,6 +353,8 @@ module dv_stream_lane
       .tile_fmt         (unpack_tile.fmt),
       .tile_blocks      (unpack_tile.blocks),
       .tile_tail        (unpack_tile.tail),
+      .tile_dead        (unpack_tile.dead),
+      .tile_wide        (unpack_tile.wide),
       .tile_start       (unpack_tile.start),
       .tile_scale_offset(unpack_tile.scale_addr[4:0]),
       .tile_done        (unpack_tile_done),

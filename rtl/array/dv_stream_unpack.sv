@@ -12,6 +12,8 @@ module dv_stream_unpack
     input  dv_fmt_e                  tile_fmt,
     input  logic    [  BLOCKS_W-1:0] tile_blocks,
     input  logic    [    TAIL_W-1:0] tile_tail,
+    input  logic    [           2:0] tile_dead,
+    input  logic                     tile_wide,
     input  logic    [           1:0] tile_start,
     input  logic    [           4:0] tile_scale_offset,
     output logic                     tile_done,
@@ -50,6 +52,8 @@ module dv_stream_unpack
   logic [     BLOCK_W-1:0] keep_mask;
   logic [             8:0] keep_bits;
   logic                    last_block;
+  logic                    dead_block;
+  logic                    tail_block;
   logic [             4:0] scale_offset;
   logic [             7:0] scale_byte;
   logic                    block_fire;
@@ -61,7 +65,8 @@ module dv_stream_unpack
   logic [     ENTRY_W-1:0] fifo_in_data;
   logic [     ENTRY_W-1:0] fifo_out_data;
 
-  assign size_units   = block_units(tile_fmt);
+  // A BF16 depthwise step takes 8 channels, two BF16 groups
+  assign size_units = tile_wide ? 3'd2 : block_units(tile_fmt);
   assign has_scale    = tile_active && (tile_fmt != FMT_BF16);
   assign blocks_left  = first_block_q ? tile_blocks : blocks_left_q;
   assign last_block   = (blocks_left == BLOCKS_W'(1));
@@ -78,9 +83,18 @@ module dv_stream_unpack
     end
   end
 
-  // Zero elements past K and bytes past the block
+  // Zero elements past K and bytes past the block. A BF16 convolution tap
+  // ends with up to 7 dead groups of channels past C, which stay zero.
+  assign dead_block = (blocks_left <= BLOCKS_W'(tile_dead));
+  assign tail_block = (blocks_left == BLOCKS_W'(tile_dead) + 1'b1);
   always_comb begin
-    keep_bits = last_block ? 9'(tile_tail) * 9'(elem_bits(tile_fmt)) : {size_units, 6'd0};
+    if (dead_block) begin
+      keep_bits = '0;
+    end else if (tail_block) begin
+      keep_bits = 9'(tile_tail) * 9'(elem_bits(tile_fmt));
+    end else begin
+      keep_bits = {size_units, 6'd0};
+    end
     for (int i = 0; i < BLOCK_W; i++) begin
       keep_mask[i] = (9'(i) < keep_bits);
     end

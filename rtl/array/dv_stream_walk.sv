@@ -25,6 +25,12 @@ module dv_stream_walk
     output logic                      walk_b_tile_valid,
     input  logic                      b_walk_tile_ready,
     output dv_lane_tile_t             walk_b_tile,
+    output logic                      walk_ta_seg_valid,
+    input  logic                      ta_walk_seg_ready,
+    output dv_trans_seg_t             walk_ta_seg,
+    output logic                      walk_tb_seg_valid,
+    input  logic                      tb_walk_seg_ready,
+    output dv_trans_seg_t             walk_tb_seg,
     output logic                      walk_issue_tile_valid,
     input  logic                      issue_walk_tile_ready,
     output dv_issue_tile_t            walk_issue_tile,
@@ -62,6 +68,7 @@ module dv_stream_walk
   logic                              depthwise_q;
   logic          [             15:0] channel_q;
   logic          [             13:0] a_channel_units;
+  logic                              dw_bf16;
   logic          [             13:0] b_channel_units;
   logic          [   SPM_ADDR_W-1:0] a_channel_offset;
   logic          [   SPM_ADDR_W-1:0] b_channel_offset;
@@ -75,6 +82,9 @@ module dv_stream_walk
   dv_fmt_e                           fmt_a_q;
   dv_fmt_e                           fmt_b_q;
   logic                              acc_load_q;
+  logic                              trans_a_q;
+  logic                              trans_b_q;
+  logic          [             15:0] k_q;
   logic          [              3:0] panel_q;
   logic          [              3:0] steps_q;
   logic          [          M_W-1:0] m_q;
@@ -83,6 +93,12 @@ module dv_stream_walk
   logic          [     BLOCKS_W-1:0] tile_blocks_q;
   logic          [              5:0] taps_q;
   logic          [       TAIL_W-1:0] tail_q;
+  logic          [              2:0] dead_q;
+  // Groups of 4 channels drop the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [             15:0] c_in_m1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [     BLOCKS_W-1:0] conv_groups;
   logic          [      WORDS_W-1:0] a_words_q;
   logic          [      WORDS_W-1:0] b_words_q;
   logic          [          M_W-1:0] stripes_q;
@@ -140,6 +156,7 @@ module dv_stream_walk
   logic          [   SPM_ADDR_W-1:0] a_stripe_step;
   logic          [   SPM_ADDR_W-1:0] a_scale_stripe_step;
   logic          [   SPM_ADDR_W-1:0] out_stripe_step;
+  logic          [   SPM_ADDR_W-1:0] b_tile_step;
 
   logic                              conv_start;
   logic                              conv_ready;
@@ -172,8 +189,15 @@ module dv_stream_walk
       fmt_b_q
   )) + (BLOCKS_W + 3)'(3);
 
-  // Stripe strides
-  assign a_stripe_step = a_pitch_q << ROWS_LOG2;
+  // A BF16 tap is read as groups of 4 channels, 8 to a block of 32, and the
+  // groups past C in its last block are dead
+  assign c_in_m1 = conv.c_in - 1'b1;
+  assign conv_groups = BLOCKS_W'({c_in_m1[15:5], 3'd0}) + BLOCKS_W'(8);
+
+  // Stripe strides. A transposed stripe or tile starts 2 bytes per lane
+  // further along the stored row.
+  assign a_stripe_step = trans_a_q ? SPM_ADDR_W'(2 * ROWS) : (a_pitch_q << ROWS_LOG2);
+  assign b_tile_step = trans_b_q ? SPM_ADDR_W'(2 * COLS) : (b_pitch_q << COLS_LOG2);
   assign a_scale_stripe_step = SPM_ADDR_W'(a_scale_pitch_q) << ROWS_LOG2;
   assign out_stripe_step = out_pitch_q << ROWS_LOG2;
 
@@ -188,9 +212,12 @@ module dv_stream_walk
 
   // Every lane takes each segment, the issue and the drain each tile
   assign seg_fire = (walk_state_q == WALK_TILES) && a_walk_tile_ready && b_walk_tile_ready &&
+      ta_walk_seg_ready && tb_walk_seg_ready &&
       (!first_seg_q || (issue_walk_tile_ready && out_walk_tile_ready));
   assign walk_a_tile_valid = seg_fire;
   assign walk_b_tile_valid = seg_fire;
+  assign walk_ta_seg_valid = seg_fire;
+  assign walk_tb_seg_valid = seg_fire;
   assign walk_issue_tile_valid = seg_fire && first_seg_q;
   assign walk_out_tile_valid = seg_fire && first_seg_q;
 
@@ -205,8 +232,10 @@ module dv_stream_walk
     walk_a_tile.fmt = fmt_a_q;
     walk_a_tile.blocks = seg_blocks_q;
     walk_a_tile.tail = tail_q;
+    walk_a_tile.dead = dead_q;
+    walk_a_tile.wide = dw_bf16;
     walk_a_tile.row_words = depthwise_q ? a_channel_words : a_words_q;
-    walk_a_tile.lanes = a_lanes;
+    walk_a_tile.lanes = trans_a_q ? 5'd0 : a_lanes;
 
     walk_b_tile = '0;
     walk_b_tile.own_rows = 1'b0;
@@ -217,8 +246,27 @@ module dv_stream_walk
     walk_b_tile.fmt = fmt_b_q;
     walk_b_tile.blocks = seg_blocks_q;
     walk_b_tile.tail = tail_q;
+    walk_b_tile.dead = dead_q;
+    walk_b_tile.wide = dw_bf16;
     walk_b_tile.row_words = depthwise_q ? b_channel_words : b_words_q;
-    walk_b_tile.lanes = depthwise_q ? 5'd1 : b_lanes;
+    walk_b_tile.lanes = trans_b_q ? 5'd0 : (depthwise_q ? 5'd1 : b_lanes);
+
+    // Transposed operands skip the lanes and go through the transpose stages
+    walk_ta_seg = '0;
+    walk_ta_seg.trans = trans_a_q;
+    walk_ta_seg.base = a_stripe_q;
+    walk_ta_seg.pitch = a_pitch_q;
+    walk_ta_seg.rows = k_q;
+    walk_ta_seg.blocks = seg_blocks_q;
+    walk_ta_seg.lanes = a_lanes;
+
+    walk_tb_seg = '0;
+    walk_tb_seg.trans = trans_b_q;
+    walk_tb_seg.base = b_tile_q;
+    walk_tb_seg.pitch = b_pitch_q;
+    walk_tb_seg.rows = k_q;
+    walk_tb_seg.blocks = seg_blocks_q;
+    walk_tb_seg.lanes = b_lanes;
 
     walk_issue_tile = '0;
     walk_issue_tile.fmt_a = fmt_a_q;
@@ -227,7 +275,7 @@ module dv_stream_walk
     walk_issue_tile.blocks = tile_blocks_q;
     walk_issue_tile.acc_load = acc_load_q;
     walk_issue_tile.depthwise = depthwise_q;
-    walk_issue_tile.channel = channel_q[4:0];
+    walk_issue_tile.channel = dw_bf16 ? {3'd0, channel_q[1:0]} : channel_q[4:0];
 
     walk_out_tile = '0;
     walk_out_tile.index = index_q;
@@ -293,14 +341,18 @@ module dv_stream_walk
       fmt_a_q     <= gemm.fmt_a;
       fmt_b_q     <= gemm.fmt_b;
       acc_load_q  <= (gemm.acc == ACC_LOAD);
-      mem_q       <= TRAINING && (gemm.hdr.opcode == OP_GEMM) && (gemm.out_kind == OUT_MEM);
+      mem_q       <= TRAINING && (gemm.out_kind == OUT_MEM);
+      trans_a_q   <= TRAINING && (gemm.hdr.opcode == OP_GEMM) && gemm.trans_a;
+      trans_b_q   <= TRAINING && (gemm.hdr.opcode == OP_GEMM) && gemm.trans_b;
+      k_q         <= gemm.k;
       steps_q     <= (gemm.hdr.opcode == OP_DWCONV) ? 4'd1 : pair_steps(gemm.fmt_a, gemm.fmt_b);
       if (gemm.hdr.opcode == OP_DWCONV) begin
         panel_q         <= 4'd1;
         m_q             <= M_W'(conv.out_h) * M_W'(conv.out_w);
         n_q             <= N_W'(conv.c_in);
         seg_blocks_q    <= BLOCKS_W'(1);
-        tail_q          <= 6'd32;
+        tail_q          <= bf16 ? 6'd8 : 6'd32;
+        dead_q          <= 3'd0;
         taps_q          <= 6'(conv.kernel_h_m1 + 3'd1) * 6'(conv.kernel_w_m1 + 3'd1);
         a_addr_q        <= conv.ifm_addr;
         a_pitch_q       <= conv.pixel_pitch;
@@ -313,22 +365,24 @@ module dv_stream_walk
         out_addr_q      <= conv.out_addr;
         out_pitch_q     <= conv.out_pitch;
       end else if (gemm.hdr.opcode == OP_CONV) begin
-        panel_q         <= 4'd1;
-        m_q             <= M_W'(conv.out_h) * M_W'(conv.out_w);
-        n_q             <= N_W'(conv.c_out);
-        seg_blocks_q    <= BLOCKS_W'(({1'b0, conv.c_in} + 17'd31) >> 5);
-        tail_q          <= (conv.c_in[4:0] == 5'd0) ? 6'd32 : 6'(conv.c_in[4:0]);
-        taps_q          <= 6'(conv.kernel_h_m1 + 3'd1) * 6'(conv.kernel_w_m1 + 3'd1);
-        a_addr_q        <= conv.ifm_addr;
-        a_pitch_q       <= conv.pixel_pitch;
-        a_scale_addr_q  <= conv.ifm_scale_addr;
+        panel_q <= 4'd1;
+        m_q <= M_W'(conv.out_h) * M_W'(conv.out_w);
+        n_q <= N_W'(conv.c_out);
+        seg_blocks_q <= bf16 ? conv_groups : BLOCKS_W'(({1'b0, conv.c_in} + 17'd31) >> 5);
+        tail_q          <= bf16 ? ((conv.c_in[1:0] == 2'd0) ? 6'd4 : 6'(conv.c_in[1:0]))
+                                : ((conv.c_in[4:0] == 5'd0) ? 6'd32 : 6'(conv.c_in[4:0]));
+        dead_q <= bf16 ? ~c_in_m1[4:2] : 3'd0;
+        taps_q <= 6'(conv.kernel_h_m1 + 3'd1) * 6'(conv.kernel_w_m1 + 3'd1);
+        a_addr_q <= conv.ifm_addr;
+        a_pitch_q <= conv.pixel_pitch;
+        a_scale_addr_q <= conv.ifm_scale_addr;
         a_scale_pitch_q <= conv.ifm_scale_pitch;
-        b_addr_q        <= conv.w_addr;
-        b_pitch_q       <= conv.w_pitch;
-        b_scale_addr_q  <= conv.w_scale_addr;
+        b_addr_q <= conv.w_addr;
+        b_pitch_q <= conv.w_pitch;
+        b_scale_addr_q <= conv.w_scale_addr;
         b_scale_pitch_q <= conv.w_scale_pitch;
-        out_addr_q      <= conv.out_addr;
-        out_pitch_q     <= conv.out_pitch;
+        out_addr_q <= conv.out_addr;
+        out_pitch_q <= conv.out_pitch;
       end else begin
         panel_q <= gemm.panel;
         m_q <= M_W'(gemm.m);
@@ -336,6 +390,7 @@ module dv_stream_walk
         seg_blocks_q <= bf16 ? BLOCKS_W'(k_round[16:2]) : BLOCKS_W'(k_round[16:5]);
         tail_q          <= bf16 ? ((gemm.k[1:0] == 2'd0) ? 6'd4 : 6'(gemm.k[1:0]))
                                 : ((gemm.k[4:0] == 5'd0) ? 6'd32 : 6'(gemm.k[4:0]));
+        dead_q <= 3'd0;
         taps_q <= 6'd1;
         a_addr_q <= gemm.a_addr;
         a_pitch_q <= gemm.a_pitch;
@@ -367,12 +422,25 @@ module dv_stream_walk
     end
   end
 
-  assign a_channel_units = depthwise_q ? 14'(channel_q[15:5]) * 14'(block_units(fmt_a_q)) : '0;
-  assign b_channel_units = depthwise_q ? 14'(channel_q[15:5]) * 14'(block_units(fmt_b_q)) : '0;
+  // A BF16 depthwise tile reads 8 channels from the 8-byte group that holds
+  // its first channel, and the issue moves that channel to element 0
+  assign dw_bf16 = depthwise_q && (fmt_a_q == FMT_BF16);
+  assign a_channel_units = !depthwise_q ? '0 : (dw_bf16 ? 14'(channel_q[15:2]) :
+      14'(channel_q[15:5]) * 14'(block_units(
+      fmt_a_q
+  )));
+  assign b_channel_units = !depthwise_q ? '0 : (dw_bf16 ? 14'(channel_q[15:2]) :
+      14'(channel_q[15:5]) * 14'(block_units(
+      fmt_b_q
+  )));
   assign a_channel_offset = SPM_ADDR_W'({a_channel_units, 3'd0});
   assign b_channel_offset = SPM_ADDR_W'({b_channel_units, 3'd0});
-  assign a_channel_sum = 4'(a_channel_units[1:0]) + 4'(block_units(fmt_a_q)) + 4'd3;
-  assign b_channel_sum = 4'(b_channel_units[1:0]) + 4'(block_units(fmt_b_q)) + 4'd3;
+  assign a_channel_sum = 4'(a_channel_units[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
+      fmt_a_q
+  ))) + 4'd3;
+  assign b_channel_sum = 4'(b_channel_units[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
+      fmt_b_q
+  ))) + 4'd3;
   assign a_channel_words = WORDS_W'(a_channel_sum[3:2]);
   assign b_channel_words = WORDS_W'(b_channel_sum[3:2]);
 
@@ -443,8 +511,8 @@ module dv_stream_walk
       b_tap_scale_q    <= '0;
       out_stripe_q     <= out_addr_q;
       out_panel_q      <= out_addr_q;
-      mem_stripe_q     <= gemm.out_mem_addr;
-      mem_panel_q      <= gemm.out_mem_addr;
+      mem_stripe_q     <= conv_q ? conv.out_mem_addr : gemm.out_mem_addr;
+      mem_panel_q      <= conv_q ? conv.out_mem_addr : gemm.out_mem_addr;
       out_col_q        <= '0;
       m_left_q         <= {1'b0, m_q};
       m_panel_left_q   <= {1'b0, m_q};
@@ -468,7 +536,7 @@ module dv_stream_walk
         mem_stripe_q     <= mem_panel_q;
         m_left_q         <= m_panel_left_q;
         if (!depthwise_q) begin
-          b_tile_q       <= b_tile_q + (b_pitch_q << COLS_LOG2);
+          b_tile_q       <= b_tile_q + b_tile_step;
           b_scale_tile_q <= b_scale_tile_q + (SPM_ADDR_W'(b_scale_pitch_q) << COLS_LOG2);
         end
         out_col_q <= out_col_q + SPM_ADDR_W'(COLS * 4);

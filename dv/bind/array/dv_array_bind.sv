@@ -38,11 +38,32 @@ bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
     .spm_lane_req_ready (spm_lane_req_ready),
     .lane_spm_req       (lane_spm_req),
     .tag_in_ready       (tag_in_ready),
-    .tag_push           (req_take_scale || req_take_data),
+    .tag_push           (req_take_scale || req_take_data || req_take_shared),
     .data_fifo_in_ready (data_fifo_in_ready),
     .data_fifo_push     (spm_lane_rsp.rvalid && (tag_out == TAG_DATA)),
     .scale_fifo_in_ready(scale_fifo_in_ready),
     .scale_fifo_push    (spm_lane_rsp.rvalid && (tag_out == TAG_SCALE)),
     .tag_out_valid      (tag_out_valid),
     .rsp_rvalid         (spm_lane_rsp.rvalid)
+);
+
+bind dv_stream_transpose dv_stream_transpose_checker #(
+    .LANES    (LANES),
+    .DEPTH    (DEPTH),
+    .SEG_DEPTH(SEG_DEPTH)
+) u_dv_stream_transpose_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .flush                  (flush),
+    .seg_wr_ptr             (seg_wr_ptr_q),
+    .seg_asm_ptr            (seg_asm_ptr_q),
+    .seg_rd_ptr             (seg_rd_ptr_q),
+    .rd_take                (rd_take),
+    .rsp_valid              (lane_trans_rsp_valid),
+    .tag_room               (rd_tag_room),
+    .data_room              (rd_data_room),
+    .rd_resv                (rd_resv_q),
+    .trans_issue_block_valid(trans_issue_block_valid),
+    .issue_trans_block_ready(issue_trans_block_ready),
+    .trans_issue_block_data (trans_issue_block_data)
 );

@@ -51,6 +51,8 @@ def steps_per_block(fmt_a, fmt_b):
 
 
 def macs_per_cycle(fmt_a, fmt_b, rows, cols):
+    if fmt_a == fm.FMT_BF16:
+        return rows * cols * 4
     return rows * cols * 32 // steps_per_block(fmt_a, fmt_b)
 
 
@@ -70,6 +72,7 @@ class Port:
     def __init__(self, name):
         self.name = name
         self.queue = deque()
+        self.pending = deque()
         self.last_due = 0
         self.accepted = 0
 
@@ -82,7 +85,14 @@ class SpmModel:
     in cycle n+6 or later, and a write is committed and counted in wdone in
     cycle n+3 or later, in order, as the scratchpad section specifies.
     Reads return the word as it is when the data returns.
+
+    With banks set, the operand ports follow the scratchpad's banks instead:
+    each port queues two requests, the head of a queue competes for its bank
+    from the cycle after it was taken, every bank grants one operand request
+    per cycle in round robin, and the read returns 5 cycles after its grant.
     """
+
+    BANKS = 32
 
     def __init__(self, dut, rng, rows, cols, stall=0.2, extra=4):
         self.dut = dut
@@ -101,6 +111,9 @@ class SpmModel:
         self.writes = []
         self.trace_reads = False
         self.first_read_cycle = None
+        self.banks = False
+        self.bank_next = [0] * self.BANKS
+        self.bank_conflicts = 0
 
     def read_word(self, waddr):
         base = waddr * WORD_BYTES
@@ -164,9 +177,14 @@ class SpmModel:
             dut.b_rvalid.value = b_rvalid
             dut.b_rdata.value = b_rdata
 
-            # Offer ready at random
-            a_ready = sum(self._ready() << i for i in range(rows))
-            b_ready = sum(self._ready() << j for j in range(cols))
+            # Offer ready at random, or from the port queues of the banks
+            if self.banks:
+                self._grant()
+                a_ready = sum(int(len(port.pending) < 2) << i for i, port in enumerate(self.a_ports))
+                b_ready = sum(int(len(port.pending) < 2) << j for j, port in enumerate(self.b_ports))
+            else:
+                a_ready = sum(self._ready() << i for i in range(rows))
+                b_ready = sum(self._ready() << j for j in range(cols))
             reload_ready = self._ready()
             drain_ready = self._ready()
             dut.a_ready.value = a_ready
@@ -180,6 +198,7 @@ class SpmModel:
             if not int(dut.rst_n.value):
                 for port in self.a_ports + self.b_ports + [self.reload_port, self.drain_port]:
                     port.queue.clear()
+                    port.pending.clear()
                     port.last_due = 0
                 continue
             a_valid = int(dut.a_valid.value)
@@ -207,9 +226,35 @@ class SpmModel:
                 )
                 port.accepted += 1
 
+    def _grant(self):
+        """Grant one queued operand read per bank, round robin over the ports."""
+        ports = self.a_ports + self.b_ports
+        contenders = {}
+        for index, port in enumerate(ports):
+            if port.pending and port.pending[0][0] < self.cycle:
+                waddr = port.pending[0][1]
+                bank = (waddr ^ (waddr >> 5)) & (self.BANKS - 1)
+                contenders.setdefault(bank, []).append(index)
+        for bank, indices in contenders.items():
+            start = self.bank_next[bank]
+            pick = min(indices, key=lambda i: (i - start) % len(ports))
+            self.bank_next[bank] = (pick + 1) % len(ports)
+            self.bank_conflicts += len(indices) - 1
+            port = ports[pick]
+            _, waddr = port.pending.popleft()
+            due = max(self.cycle + READ_LATENCY - 1, port.last_due + 1)
+            port.last_due = due
+            port.queue.append((due, waddr))
+
     def _take_read(self, side, lane, port, waddr):
         if self.first_read_cycle is None:
             self.first_read_cycle = self.cycle
+        if self.banks and side in ("a", "b"):
+            port.pending.append((self.cycle, waddr))
+            port.accepted += 1
+            if self.trace_reads:
+                self.reads.append((self.cycle, side, lane, waddr))
+            return
         port.queue.append((self._due(port), waddr))
         port.accepted += 1
         if self.trace_reads:
@@ -220,8 +265,8 @@ class AxiWriteModel:
     """System memory behind the drain's AXI write channels.
 
     AW and W are taken with random ready. Every burst is answered in order
-    after a random delay, with SLVERR or DECERR where it touches an error
-    region, in which case its data is not written.
+    after a random delay, with SLVERR or DECERR where one of its strobed bytes
+    lies in an error region, in which case its data is not written.
     """
 
     def __init__(self, dut, rng, stall=0.2, delay=(2, 12)):
@@ -273,9 +318,11 @@ class AxiWriteModel:
             while self.aws and self.ws:
                 addr = self.aws.popleft()
                 data, strb = self.ws.popleft()
+                # A burst fails when one of its strobed bytes is in an error region
                 resp = 0
+                strobed = [(addr & ~63) + b for b in range(64) if (strb >> b) & 1]
                 for lo, hi, code in self.errors:
-                    if addr < hi and addr + 64 > lo:
+                    if any(lo <= byte < hi for byte in strobed):
                         resp = code
                 if resp == 0:
                     raw = data.to_bytes(64, "little")
@@ -310,6 +357,8 @@ class GemmCase:
     out_pitch: int = 0
     a_scale_pitch: int = 0
     b_scale_pitch: int = 0
+    trans_a: int = 0
+    trans_b: int = 0
     a_codes: np.ndarray = field(default=None, repr=False)
     b_codes: np.ndarray = field(default=None, repr=False)
     a_scales: np.ndarray = field(default=None, repr=False)
@@ -342,6 +391,8 @@ class GemmCase:
             out_pitch=self.out_pitch,
             a_scale_pitch=self.a_scale_pitch,
             b_scale_pitch=self.b_scale_pitch,
+            trans_a=self.trans_a,
+            trans_b=self.trans_b,
         )
 
     def macs(self):
@@ -351,6 +402,10 @@ class GemmCase:
 def row_read_bytes(fmt, k):
     blocks = -(-k // 4) if fmt == fm.FMT_BF16 else -(-k // 32)
     return 32 * (-(-blocks * BLOCK_BYTES[fmt] // 32))
+
+
+def transposed_read_bytes(rows):
+    return 32 * (-(-2 * rows // 32))
 
 
 def random_codes(rng, fmt, shape):
@@ -395,32 +450,51 @@ def place_gemm(spm, case, alloc, rng, scale_lo=118, scale_hi=136, pitch_slack=0)
     case.a_scales = rng.integers(scale_lo, scale_hi, size=(case.m, blocks), dtype=np.uint32)
     case.b_scales = rng.integers(scale_lo, scale_hi, size=(case.n, blocks), dtype=np.uint32)
 
+    if case.trans_a:
+        case.a_pitch = case.a_pitch or transposed_read_bytes(case.m) + 32 * pitch_slack
+    if case.trans_b:
+        case.b_pitch = case.b_pitch or transposed_read_bytes(case.n) + 32 * pitch_slack
     case.a_pitch = case.a_pitch or row_read_bytes(case.fmt_a, case.k) + 32 * pitch_slack
     case.b_pitch = case.b_pitch or row_read_bytes(case.fmt_b, case.k) + 32 * pitch_slack
     case.a_scale_pitch = case.a_scale_pitch or blocks + pitch_slack
     case.b_scale_pitch = case.b_scale_pitch or blocks + pitch_slack
     case.out_pitch = case.out_pitch or 32 * (-(-case.n // 8)) + 32 * pitch_slack
 
-    case.a_addr = alloc.take(case.a_pitch * case.m)
-    case.b_addr = alloc.take(case.b_pitch * case.n)
+    case.a_addr = alloc.take(case.a_pitch * (case.k if case.trans_a else case.m))
+    case.b_addr = alloc.take(case.b_pitch * (case.k if case.trans_b else case.n))
     case.a_scale_addr = alloc.take(case.a_scale_pitch * case.m, align=1) + (rng.integers(0, 32) if pitch_slack else 0)
     alloc.next += 32
     case.b_scale_addr = alloc.take(case.b_scale_pitch * case.n, align=1) + (rng.integers(0, 32) if pitch_slack else 0)
     alloc.next += 32
     case.out_addr = case.out_addr or alloc.take(case.out_pitch * case.m)
 
+    # A transposed operand is stored [K][rows], one stored row per k
+    if case.trans_a:
+        write_transposed(spm, case.a_addr, case.a_pitch, case.a_codes, case.k)
+    if case.trans_b:
+        write_transposed(spm, case.b_addr, case.b_pitch, case.b_codes, case.k)
     for m in range(case.m):
-        data = fm.pack_elements(case.fmt_a, case.a_codes[m])
-        base = case.a_addr + m * case.a_pitch
-        spm.mem[base : base + len(data)] = data
+        if not case.trans_a:
+            data = fm.pack_elements(case.fmt_a, case.a_codes[m])
+            base = case.a_addr + m * case.a_pitch
+            spm.mem[base : base + len(data)] = data
         sbase = case.a_scale_addr + m * case.a_scale_pitch
         spm.mem[sbase : sbase + blocks] = bytes(int(s) for s in case.a_scales[m])
     for n in range(case.n):
-        data = fm.pack_elements(case.fmt_b, case.b_codes[n])
-        base = case.b_addr + n * case.b_pitch
-        spm.mem[base : base + len(data)] = data
+        if not case.trans_b:
+            data = fm.pack_elements(case.fmt_b, case.b_codes[n])
+            base = case.b_addr + n * case.b_pitch
+            spm.mem[base : base + len(data)] = data
         sbase = case.b_scale_addr + n * case.b_scale_pitch
         spm.mem[sbase : sbase + blocks] = bytes(int(s) for s in case.b_scales[n])
+
+
+def write_transposed(spm, addr, pitch, codes, k):
+    """Store BF16 codes (rows, K) as K stored rows of 2-byte elements."""
+    for step in range(k):
+        data = np.asarray(codes[:, step], dtype="<u2").tobytes()
+        base = addr + step * pitch
+        spm.mem[base : base + len(data)] = data
 
 
 def read_c(spm, case):
@@ -438,10 +512,16 @@ def expected_c(spm, case, init=None):
     image = Scratchpad()
     image.data[:] = np.frombuffer(bytes(spm.mem), dtype=np.uint8)
     image.defined[:] = True
-    a_codes, a_scales, _ = model_gemm.read_operand(
-        image, case.fmt_a, case.a_addr, case.a_pitch, case.a_scale_addr, case.a_scale_pitch, case.m, case.k)
-    b_codes, b_scales, _ = model_gemm.read_operand(
-        image, case.fmt_b, case.b_addr, case.b_pitch, case.b_scale_addr, case.b_scale_pitch, case.n, case.k)
+    if case.trans_a:
+        a_codes, a_scales, _ = model_gemm.read_transposed(image, case.a_addr, case.a_pitch, case.m, case.k)
+    else:
+        a_codes, a_scales, _ = model_gemm.read_operand(
+            image, case.fmt_a, case.a_addr, case.a_pitch, case.a_scale_addr, case.a_scale_pitch, case.m, case.k)
+    if case.trans_b:
+        b_codes, b_scales, _ = model_gemm.read_transposed(image, case.b_addr, case.b_pitch, case.n, case.k)
+    else:
+        b_codes, b_scales, _ = model_gemm.read_operand(
+            image, case.fmt_b, case.b_addr, case.b_pitch, case.b_scale_addr, case.b_scale_pitch, case.n, case.k)
     return model_gemm.compute(case.fmt_a, case.fmt_b, a_codes, b_codes, a_scales, b_scales, init)
 
 
@@ -451,6 +531,8 @@ def expected_from_codes(case, init=None):
     b = case.b_codes.copy()
     a[:, case.k :] = 0
     b[:, case.k :] = 0
+    if case.fmt_a == fm.FMT_BF16:
+        return model_gemm.compute(case.fmt_a, case.fmt_b, a, b, None, None, init)
     return model_gemm.compute(case.fmt_a, case.fmt_b, a, b, case.a_scales, case.b_scales, init)
 
 
@@ -614,6 +696,8 @@ class ConvCase:
     out_pitch: int = 0
     ifm_scale_pitch: int = 0
     w_scale_pitch: int = 0
+    out_kind: int = 0
+    out_mem_addr: int = 0
 
     def __post_init__(self):
         self.out_h = self.out_h or (self.in_h + 2 * self.pad - self.kernel_h) // self.stride + 1
@@ -661,7 +745,14 @@ class ConvCase:
             out_pitch=self.out_pitch,
             ifm_scale_pitch=self.ifm_scale_pitch,
             w_scale_pitch=self.w_scale_pitch,
+            out_kind=self.out_kind,
+            out_mem_addr=self.out_mem_addr,
         )
+
+
+def conv_block_bytes(fmt):
+    """Bytes of 32 channels of one pixel or tap."""
+    return 64 if fmt == fm.FMT_BF16 else BLOCK_BYTES[fmt]
 
 
 def place_conv(spm, case, alloc, rng, scale_lo=118, scale_hi=136, slack=0):
@@ -675,8 +766,8 @@ def place_conv(spm, case, alloc, rng, scale_lo=118, scale_hi=136, slack=0):
     weights = random_codes(rng, case.fmt_b, (case.c_out, case.taps, cpad))
     w_scales = rng.integers(scale_lo, scale_hi, size=(case.c_out, case.taps, cb), dtype=np.uint32)
 
-    pixel_bytes = 32 * (-(-cb * BLOCK_BYTES[case.fmt_a] // 32))
-    tap_bytes = 32 * (-(-cb * BLOCK_BYTES[case.fmt_b] // 32))
+    pixel_bytes = 32 * (-(-cb * conv_block_bytes(case.fmt_a) // 32))
+    tap_bytes = 32 * (-(-cb * conv_block_bytes(case.fmt_b) // 32))
     case.pixel_pitch = pixel_bytes + 32 * slack
     case.w_pitch = case.taps * tap_bytes + 32 * slack
     case.ifm_scale_pitch = cb + slack
@@ -744,8 +835,8 @@ def place_dwconv(spm, case, alloc, rng, scale_lo=118, scale_hi=136, slack=0):
     w_scales = rng.integers(scale_lo, scale_hi, size=(case.taps, cb), dtype=np.uint32)
 
     case.c_out = case.c_in
-    case.pixel_pitch = 32 * (-(-cb * BLOCK_BYTES[case.fmt_a] // 32)) + 32 * slack
-    case.w_pitch = 32 * (-(-cb * BLOCK_BYTES[case.fmt_b] // 32)) + 32 * slack
+    case.pixel_pitch = 32 * (-(-cb * conv_block_bytes(case.fmt_a) // 32)) + 32 * slack
+    case.w_pitch = 32 * (-(-cb * conv_block_bytes(case.fmt_b) // 32)) + 32 * slack
     case.ifm_scale_pitch = cb + slack
     case.w_scale_pitch = cb + 2 * slack
     case.out_pitch = 32 * (-(-case.c_in // 8)) + 32 * slack

@@ -39,3 +39,31 @@ array_out_mem_PARAMS := TRAINING=1
 # The same engine at 4 by 2 PEs
 $(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm,18))
 array_small_PARAMS := ROWS=4 COLS=2
+
+# Transposed BF16 operands and convolution results to memory
+$(eval $(call array_test,array_transpose,gemm_transpose,25))
+array_transpose_PARAMS := TRAINING=1
+array_transpose_TIMEOUT := 900
+$(eval $(call array_test,array_transpose_rate,transpose_rate,26))
+array_transpose_rate_PARAMS := TRAINING=1
+array_transpose_rate_TIMEOUT := 1200
+$(eval $(call array_test,array_conv_out_mem,conv_out_mem,27))
+array_conv_out_mem_PARAMS := TRAINING=1
+array_conv_out_mem_TIMEOUT := 900
+$(eval $(call array_test,array_transpose_small,gemm_transpose|gemm_out_mem|conv_out_mem|gemm_bf16|abort_mid_transpose|bf16_im2col|bf16_depthwise,28))
+array_transpose_small_PARAMS := ROWS=4 COLS=2 TRAINING=1
+array_transpose_small_TIMEOUT := 900
+$(eval $(call array_test,array_abort_transpose,abort_mid_transpose,29))
+array_abort_transpose_PARAMS := TRAINING=1
+array_abort_transpose_TIMEOUT := 900
+
+# Abort at every cycle of a command's start, at the reduced size
+$(eval $(call array_test,array_abort_states,abort_states,33))
+array_abort_states_MODULE := test_array_abort_states
+array_abort_states_PARAMS := ROWS=4 COLS=2
+$(eval $(call array_test,array_conv_bf16,bf16_im2col,30))
+array_conv_bf16_PARAMS := TRAINING=1
+array_conv_bf16_TIMEOUT := 900
+$(eval $(call array_test,array_dwconv_bf16,bf16_depthwise,31))
+array_dwconv_bf16_PARAMS := TRAINING=1
+array_dwconv_bf16_TIMEOUT := 900

@@ -23,6 +23,7 @@ from array_env import (
     steps_per_block,
 )
 from model import formats as fm
+from model import gemm as model_gemm
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -164,14 +165,15 @@ async def gemm_k_tail_e2m1_e5m2(dut):
     await run_cases(dut, engine, cases, "k tail", 100000)
 
 
-async def measure(dut, engine, fmt_a, fmt_b, k, stall, label):
+async def measure(dut, engine, fmt_a, fmt_b, k, stall, label, trans_a=0, trans_b=0, banks=False):
     """Run one long GEMM alone and log its rates."""
     rows, cols = engine.rows, engine.cols
+    await engine.wait_idle(1000)
     engine.spm.stall = stall
     engine.spm.extra = 2 if stall else 0
-    await engine.wait_idle(1000)
+    engine.spm.banks = banks
     rng = np.random.default_rng(SEED + k)
-    case = GemmCase(fmt_a, fmt_b, 2 * rows, 2 * cols, k, panel=2)
+    case = GemmCase(fmt_a, fmt_b, 2 * rows, 2 * cols, k, panel=2, trans_a=trans_a, trans_b=trans_b)
     place_gemm(engine.spm, case, Allocator(), rng)
     expected = expected_c(engine.spm, case)
     engine.steps = 0
@@ -514,3 +516,269 @@ async def gemm_out_mem(dut):
         assert pending == 0, "done before every store response"
         dut._log.info("store error %#x reported with fault address %#x after every response", code, fault)
         await engine.wait_idle(2000)
+
+
+def transposed_name(case):
+    return {(0, 0): "plain", (1, 0): "A^T", (0, 1): "B^T", (1, 1): "A^T B^T"}[(case.trans_a, case.trans_b)]
+
+
+def independent_c(case):
+    """C from the element codes that the test wrote, zero past K, without the
+    model's reading of the scratchpad image."""
+    a = case.a_codes.astype(np.int64).copy()
+    b = case.b_codes.astype(np.int64).copy()
+    a[:, case.k :] = 0
+    b[:, case.k :] = 0
+    return model_gemm.compute(case.fmt_a, case.fmt_b, a, b, None, None)
+
+
+@cocotb.test()
+async def gemm_transpose(dut):
+    """Transposed BF16 A, B and both, with M, N and K off the tile and step sizes."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "transposed operands need the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 13)
+    rng = np.random.default_rng(SEED + 13)
+    alloc = Allocator()
+    bf16 = fm.FMT_BF16
+    shapes = [
+        # fmt, trans_a, trans_b, M, N, K, panel, pitch slack
+        (bf16, 1, 0, 2 * rows + 5, 2 * cols + 3, 37, 2, 0),
+        (bf16, 0, 1, rows + 7, 3 * cols + 5, 70, 1, 1),
+        (bf16, 1, 1, 3 * rows + 1, cols + 1, 130, 2, 0),
+        (bf16, 1, 1, 5, 3, 1, 1, 1),
+        (fm.FMT_E4M3, 0, 0, rows + 1, cols + 1, 64, 1, 0),
+        (bf16, 1, 0, rows - 1, cols - 1, 3, 1, 0),
+        (bf16, 0, 0, rows + 2, cols + 2, 22, 1, 0),
+        (bf16, 0, 1, 2 * rows + 3, cols + 5, 2, 2, 0),
+        (bf16, 1, 1, rows + 9, 2 * cols + 7, 67, 1, 2),
+    ]
+    cases = []
+    for fmt, trans_a, trans_b, m, n, k, panel, slack in shapes:
+        case = GemmCase(fmt, fmt, m, n, k, panel=panel, trans_a=trans_a, trans_b=trans_b)
+        place_gemm(engine.spm, case, alloc, rng, pitch_slack=slack)
+        cases.append(case)
+
+    # Stored rows a whole number of KiB apart
+    case = GemmCase(bf16, bf16, rows + 3, cols + 3, 41, trans_a=1, trans_b=1, a_pitch=1024, b_pitch=2048)
+    place_gemm(engine.spm, case, alloc, rng)
+    cases.append(case)
+
+    for case in cases:
+        if case.fmt_a != bf16:
+            continue
+        model = expected_c(engine.spm, case)
+        own = independent_c(case)
+        bad = np.argwhere(model != own)
+        assert bad.size == 0, f"{transposed_name(case)} M={case.m} N={case.n} K={case.k}: model and test disagree at {bad[0]}"
+    dut._log.info("model and test codes agree on %d BF16 cases", sum(c.fmt_a == bf16 for c in cases))
+    for case in cases:
+        dut._log.info("case %s %s M=%d N=%d K=%d a_pitch=%d b_pitch=%d", fm.FORMAT_NAMES[case.fmt_a],
+                      transposed_name(case), case.m, case.n, case.k, case.a_pitch, case.b_pitch)
+    await run_cases(dut, engine, cases, "transpose", 200000)
+
+
+@cocotb.test()
+async def transpose_rate(dut):
+    """Array busy on a long transposed BF16 GEMM against the same GEMM untransposed."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "transposed operands need the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(spm_stall=0.0, spm_extra=0, seed=SEED + 14)
+    bf16 = fm.FMT_BF16
+    busy = {}
+    runs = [("ideal", 0, 0), ("ideal", 1, 0), ("ideal", 0, 1), ("ideal", 1, 1), ("stall", 0, 0), ("stall", 1, 1),
+            ("banks", 0, 0), ("banks", 1, 1)]
+    for mode, trans_a, trans_b in runs:
+        label = f"BF16 {transposed_name(GemmCase(bf16, bf16, 1, 1, 1, trans_a=trans_a, trans_b=trans_b))} {mode}"
+        stall = 0.2 if mode == "stall" else 0.0
+        busy[(mode, trans_a, trans_b)] = await measure(dut, engine, bf16, bf16, 1024, stall, label, trans_a, trans_b,
+                                                       banks=mode == "banks")
+    engine.spm.banks = False
+    for mode, trans_a, trans_b in runs:
+        plain = busy[(mode, 0, 0)]
+        if (trans_a, trans_b) != (0, 0):
+            value = busy[(mode, trans_a, trans_b)]
+            name = transposed_name(GemmCase(bf16, bf16, 1, 1, 1, trans_a=trans_a, trans_b=trans_b))
+            dut._log.info("TRANSPOSE RATE %s %s: busy %.3f against %.3f untransposed", mode, name, value, plain)
+            assert value >= plain, f"{mode} {name}: busy {value:.3f} below untransposed {plain:.3f}"
+
+
+async def store_conv(dut, engine, case, depthwise, gemm, expected, label):
+    """Run one convolution to system memory and compare the stored results."""
+    index = len(engine.done)
+    await engine.issue(index, case.descriptor(depthwise=depthwise))
+    await engine.wait_done(index + 1, 200000)
+    _, error, _, code, _, pending = engine.done[index]
+    assert error == 0, f"{label}: done reported error {code:#x}"
+    assert pending == 0, f"{label}: done before every store response"
+    got = np.zeros((case.m, gemm.n), dtype=np.uint32)
+    for p in range(case.m):
+        raw = engine.axi.read(case.out_mem_addr + p * case.out_pitch, 4 * gemm.n)
+        got[p] = np.frombuffer(raw, dtype="<u4")
+    bad = np.argwhere(got != expected)
+    assert bad.size == 0, f"{label}: {len(bad)} stored results differ, first pixel {bad[0][0]} channel {bad[0][1]}"
+    lo = case.out_mem_addr
+    written = [a for a in engine.axi.mem if lo <= a < lo + case.m * case.out_pitch]
+    assert len(written) == 4 * case.m * gemm.n, f"{label}: bytes outside the output were stored"
+    dut._log.info("%s: %d results stored to memory match the model", label, case.m * gemm.n)
+
+
+@cocotb.test()
+async def conv_out_mem(dut):
+    """CONV and DWCONV results stored to system memory, then SLVERR in mid-store."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "out_kind 1 needs the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 15)
+    rng = np.random.default_rng(SEED + 15)
+    alloc = Allocator()
+    spm_before = None
+
+    # 3x3 stride 2 pad 1 on a 9x7 input, so the last output row and column
+    # reach into the bottom and right padding
+    case = ConvCase(fm.FMT_E4M3, fm.FMT_E2M3, 40, 9, 7, 2 * cols + 3, 3, 3, 2, 1, out_kind=1,
+                    out_mem_addr=0x3_0000_0040)
+    gemm = place_conv(engine.spm, case, alloc, rng, slack=1)
+    case.out_pitch = 0xa0
+    gemm.out_pitch = case.out_pitch
+    assert (case.out_h - 1) * 2 - 1 + 2 >= case.in_h and (case.out_w - 1) * 2 - 1 + 2 >= case.in_w
+    spm_before = bytearray(engine.spm.mem)
+    await store_conv(dut, engine, case, False, gemm, expected_from_codes(gemm), "CONV 3x3 stride 2 pad 1")
+
+    # DWCONV 5x5
+    dw = ConvCase(fm.FMT_MXINT8, fm.FMT_MXINT8, 3 * cols + 4, 7, 6, 0, 5, 5, 1, 2, out_kind=1,
+                  out_mem_addr=0x3_0010_0000)
+    dw_gemm, dw_expected = place_dwconv(engine.spm, dw, alloc, rng)
+    dw.out_pitch = 0x200
+    spm_before = bytearray(engine.spm.mem)
+    await store_conv(dut, engine, dw, True, dw_gemm, dw_expected, "DWCONV 5x5")
+    assert engine.spm.mem == spm_before, "a store to memory wrote the scratchpad"
+
+    # SLVERR on two rows: the one stored first is reported, whatever its pixel
+    err = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, 32, 6, 6, 2 * cols, 3, 3, 1, 1, out_kind=1,
+                   out_mem_addr=0x3_0020_0000)
+    place_conv(engine.spm, err, alloc, rng)
+    err.out_pitch = 0x100
+    late = err.out_mem_addr + (rows + 4) * err.out_pitch
+    first = err.out_mem_addr + 5 * err.out_pitch + 4 * cols
+    engine.axi.add_error(late, late + 32, 2)
+    engine.axi.add_error(first, first + 32, 2)
+    index = len(engine.done)
+    await engine.issue(index, err.descriptor())
+    await engine.wait_done(index + 1, 200000)
+    _, error, _, code, fault, pending = engine.done[index]
+    assert error == 1 and code == 0x14, f"store error reported as {error}, {code:#x}"
+    assert fault == first, f"fault address {fault:#x}, expected {first:#x}"
+    assert pending == 0, "done before every store response"
+    dut._log.info("CONV SLVERR reported with fault address %#x after every response", fault)
+
+    # The next descriptor runs normally
+    nxt = ConvCase(fm.FMT_E5M2, fm.FMT_E4M3, 16, 5, 5, 0, 3, 3, 2, 1, out_kind=1, out_mem_addr=0x3_0030_0000)
+    nxt_gemm, nxt_expected = place_dwconv(engine.spm, nxt, alloc, rng)
+    await store_conv(dut, engine, nxt, True, nxt_gemm, nxt_expected, "DWCONV after SLVERR")
+
+
+@cocotb.test()
+async def abort_mid_transpose(dut):
+    """Abort a transposed BF16 GEMM with transposed reads in flight, then run another."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "transposed operands need the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 16)
+    rng = np.random.default_rng(SEED + 16)
+    alloc = Allocator()
+    bf16 = fm.FMT_BF16
+    long_case = GemmCase(bf16, bf16, 3 * rows, 3 * cols, 1000, trans_a=1, trans_b=1)
+    place_gemm(engine.spm, long_case, alloc, rng)
+    await engine.issue(0, long_case.descriptor())
+    await ClockCycles(dut.clk, 300)
+    assert engine.steps > 0, "no K-step before the abort"
+    dut.abort.value = 1
+    await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 2)
+    accepted_at_abort = engine.spm.drain_port.accepted
+    await engine.wait_idle(5000)
+    await ClockCycles(dut.clk, 5)
+    await ReadOnly()
+    assert int(dut.idle.value) == 1, "idle dropped while abort is held"
+    assert engine.spm.drain_port.accepted == accepted_at_abort, "drain write issued after abort"
+    assert len(engine.done) == 0, "done reported for an aborted GEMM"
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    dut._log.info("aborted after %d K-steps", engine.steps)
+
+    cases = []
+    for trans_a, trans_b in ((1, 1), (0, 1)):
+        case = GemmCase(bf16, bf16, rows + 3, cols + 1, 45, trans_a=trans_a, trans_b=trans_b)
+        place_gemm(engine.spm, case, alloc, rng)
+        cases.append(case)
+    await run_cases(dut, engine, cases, "after abort", 40000)
+
+
+@cocotb.test()
+async def bf16_im2col(dut):
+    """BF16 CONV: groups of 4 channels, channels past C zero, padding and strides."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "BF16 needs the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 17)
+    rng = np.random.default_rng(SEED + 17)
+    alloc = Allocator()
+    bf16 = fm.FMT_BF16
+    shapes = [
+        # C, H, W, Cout, kh, kw, stride, pad
+        (40, 7, 6, cols + 2, 3, 3, 2, 1),
+        (3, 9, 9, cols, 7, 7, 2, 3),
+        (64, 5, 5, 2 * cols + 1, 3, 3, 1, 1),
+        (1, 6, 5, 3, 2, 3, 3, 0),
+    ]
+    cases = []
+    for index, (c, h, w, cout, kh, kw, s, p) in enumerate(shapes):
+        case = ConvCase(bf16, bf16, c, h, w, cout, kh, kw, s, p)
+        gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
+        cases.append((case, gemm, expected_from_codes(gemm)))
+    before = bytearray(engine.spm.mem)
+    for index, (case, _, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(len(cases), 300000)
+    assert [d[0] for d in engine.done] == list(range(len(cases))), f"done out of order: {engine.done}"
+    for case, gemm, expected in cases:
+        label = (f"CONV BF16 C={case.c_in} {case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w} "
+                 f"stride {case.stride} pad {case.pad}")
+        check_c(dut, engine.spm, gemm, expected, label)
+    check_untouched(engine.spm, before, [g for _, g, _ in cases])
+
+
+@cocotb.test()
+async def bf16_depthwise(dut):
+    """BF16 DWCONV: 8 channels of 2 bytes per step, channel groups past the first block."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "BF16 needs the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 18)
+    rng = np.random.default_rng(SEED + 18)
+    alloc = Allocator()
+    bf16 = fm.FMT_BF16
+    shapes = [
+        # C, H, W, kh, kw, stride, pad
+        (24, 6, 6, 3, 3, 1, 1),
+        (40, 7, 5, 5, 5, 2, 2),
+        (8, 9, 4, 1, 2, 4, 0),
+    ]
+    cases = []
+    for index, (c, h, w, kh, kw, s, p) in enumerate(shapes):
+        case = ConvCase(bf16, bf16, c, h, w, c, kh, kw, s, p)
+        gemm, expected = place_dwconv(engine.spm, case, alloc, rng, slack=index % 2)
+        cases.append((case, gemm, expected))
+    before = bytearray(engine.spm.mem)
+    for index, (case, _, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor(depthwise=True))
+    await engine.wait_done(len(cases), 300000)
+    assert [d[0] for d in engine.done] == list(range(len(cases))), f"done out of order: {engine.done}"
+    for case, gemm, expected in cases:
+        label = (f"DWCONV BF16 C={case.c_in} {case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w} "
+                 f"stride {case.stride} pad {case.pad}")
+        check_c(dut, engine.spm, gemm, expected, label)
+    check_untouched(engine.spm, before, [g for _, g, _ in cases])
