@@ -4,7 +4,7 @@ import numpy as np
 
 from . import formats as fm
 from . import gemm, pe
-from .errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_RESERVED, ERR_TRAINING, DescriptorError
+from .errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_RESERVED, ERR_TRAINING, DescriptorError, ExecutionError
 from .footprint import Footprint
 
 # Scale given to the zero blocks of taps outside the input, which are never read
@@ -69,8 +69,9 @@ def read_ranges(desc, ctx):
     return reads
 
 
-def result_ranges(desc, ctx):
-    return _rows(desc.out_addr, desc.out_pitch, range(desc.out_h * desc.out_w), 4 * output_channels(desc, ctx))
+def result_ranges(desc, ctx, base=None):
+    base = desc.out_addr if base is None else base
+    return _rows(base, desc.out_pitch, range(desc.out_h * desc.out_w), 4 * output_channels(desc, ctx))
 
 
 def check(desc, ctx):
@@ -80,8 +81,6 @@ def check(desc, ctx):
         raise DescriptorError(ERR_TRAINING, "out=mem or BF16")
     if desc.fmt_a >= fm.FMT_FP32 or desc.fmt_b >= fm.FMT_FP32 or not pe.legal_pair(desc.fmt_a, desc.fmt_b):
         raise DescriptorError(ERR_FORMAT, "format pair")
-    if desc.out_kind:
-        raise DescriptorError(ERR_FIELD, "out_kind 1 has no system address field")
     if desc.stride_m1 > 3:
         raise DescriptorError(ERR_FIELD, "stride above 4")
     if desc.kernel_h_m1 > 6 or desc.kernel_w_m1 > 6:
@@ -97,26 +96,40 @@ def check(desc, ctx):
         ranges += result_ranges(desc, ctx)
     if any(hi > ctx.spm_bytes for _, hi in ranges):
         raise DescriptorError(ERR_FIELD, "range past the scratchpad")
+    if desc.out_kind and result_ranges(desc, ctx, desc.out_mem_addr)[-1][1] > gemm.MEM_LIMIT:
+        raise DescriptorError(ERR_FIELD, "result past 2^64")
     for value in (desc.ifm_addr, desc.w_addr, desc.out_addr, desc.pixel_pitch, desc.w_pitch, desc.out_pitch):
         if value % 32:
             raise DescriptorError(ERR_ALIGN, "address or pitch not a multiple of 32")
+    if desc.out_kind and desc.out_mem_addr % 32:
+        raise DescriptorError(ERR_ALIGN, "out_mem_addr not a multiple of 32")
 
 
 def footprint(desc, ctx):
     reads = read_ranges(desc, ctx)
     if desc.acc:
         reads += result_ranges(desc, ctx)
+    if desc.out_kind:
+        return Footprint(spm_read=reads, mem_write=result_ranges(desc, ctx, desc.out_mem_addr))
     return Footprint(spm_read=reads, spm_write=result_ranges(desc, ctx))
 
 
 def faults(desc, ctx):
-    if desc.out_kind:
-        raise NotImplementedError("CONV and DWCONV with out_kind 1 have no system address field")
-    return []
+    """(error code, fault address) of the first failing result burst in store order.
+
+    Every channel tile of a stripe of output pixels is stored before the
+    next stripe, as a GEMM with a panel of one stripe.
+    """
+    if not desc.out_kind:
+        return []
+    order = gemm.tile_rows(desc.out_h * desc.out_w, output_channels(desc, ctx), 1, ctx.array_rows, ctx.array_cols)
+    return gemm.store_faults(ctx, desc.out_mem_addr, desc.out_pitch, order)
 
 
 def undefined_result(desc, ctx):
     """True when the result overlaps a range the descriptor reads, as for GEMM."""
+    if desc.out_kind:
+        return False
     result = result_ranges(desc, ctx)
     low, high = min(lo for lo, _ in result), max(hi for _, hi in result)
     return any(lo < high and low < hi for lo, hi in read_ranges(desc, ctx))
@@ -166,8 +179,6 @@ def _initial(desc, ctx, channels):
 
 
 def execute(desc, ctx):
-    if desc.out_kind:
-        raise NotImplementedError("CONV and DWCONV with out_kind 1 have no system address field")
     depthwise = _depthwise(desc, ctx)
     nb = channel_blocks(desc)
     source = source_pixels(desc)
@@ -190,9 +201,17 @@ def execute(desc, ctx):
         result, defined = _conv_result(desc, ctx, a_codes, a_scales, a_defined, gather)
     if undefined_result(desc, ctx):
         defined[:] = False
+
+    found = faults(desc, ctx)
+    if found:
+        raise ExecutionError(found)
     for row in range(result.shape[0]):
         data = result[row].astype("<u4").tobytes()
-        ctx.spm.write(desc.out_addr + row * desc.out_pitch, data, np.repeat(defined[row], 4))
+        mask = np.repeat(defined[row], 4)
+        if desc.out_kind:
+            ctx.mem.write(desc.out_mem_addr + row * desc.out_pitch, data, mask)
+        else:
+            ctx.spm.write(desc.out_addr + row * desc.out_pitch, data, mask)
     return 0
 
 

@@ -4,7 +4,6 @@ import numpy as np
 
 from . import formats as fm
 from . import pe
-from .dma import bursts
 from .errors import (
     ERR_ALIGN,
     ERR_FIELD,
@@ -21,6 +20,8 @@ from .memory import RESP_DECERR
 
 # Largest number of element products evaluated in one pe.dot call
 CHUNK_PRODUCTS = 1 << 21
+
+MEM_LIMIT = 1 << 64
 
 
 def block_bytes(fmt):
@@ -49,15 +50,40 @@ def _rows(addr, pitch, count, nbytes):
     return [(addr + r * pitch, addr + r * pitch + nbytes) for r in range(count)]
 
 
+def transposed_read_bytes(rows):
+    """Bytes a lane reads per stored row of a transposed BF16 operand of rows elements."""
+    return 32 * -(-2 * rows // 32)
+
+
+def _operand(desc, side):
+    """(format, address, pitch, scale address, scale pitch, rows, transposed) of A or B."""
+    if side == "a":
+        return desc.fmt_a, desc.a_addr, desc.a_pitch, desc.a_scale_addr, desc.a_scale_pitch, desc.m, bool(desc.trans_a)
+    return desc.fmt_b, desc.b_addr, desc.b_pitch, desc.b_scale_addr, desc.b_scale_pitch, desc.n, bool(desc.trans_b)
+
+
+def element_ranges(desc, side):
+    """Scratchpad ranges read for the elements of A or B.
+
+    A transposed operand is read as K stored rows of whole words up to the
+    word that holds element M - 1 (N - 1 for B).
+    """
+    fmt, addr, pitch, _, _, rows, transposed = _operand(desc, side)
+    if transposed:
+        return _rows(addr, pitch, desc.k, transposed_read_bytes(rows))
+    return _rows(addr, pitch, rows, row_read_bytes(fmt, desc.k))
+
+
+def scale_ranges(desc, side):
+    fmt, _, _, scale_addr, scale_pitch, rows, _ = _operand(desc, side)
+    if fmt == fm.FMT_BF16:
+        return []
+    return _rows(scale_addr, scale_pitch, rows, blocks_per_row(fmt, desc.k))
+
+
 def operand_ranges(desc):
     """Scratchpad ranges read for A, B and their scales."""
-    reads = _rows(desc.a_addr, desc.a_pitch, desc.m, row_read_bytes(desc.fmt_a, desc.k))
-    reads += _rows(desc.b_addr, desc.b_pitch, desc.n, row_read_bytes(desc.fmt_b, desc.k))
-    if desc.fmt_a != fm.FMT_BF16:
-        reads += _rows(desc.a_scale_addr, desc.a_scale_pitch, desc.m, blocks_per_row(desc.fmt_a, desc.k))
-    if desc.fmt_b != fm.FMT_BF16:
-        reads += _rows(desc.b_scale_addr, desc.b_scale_pitch, desc.n, blocks_per_row(desc.fmt_b, desc.k))
-    return reads
+    return element_ranges(desc, "a") + element_ranges(desc, "b") + scale_ranges(desc, "a") + scale_ranges(desc, "b")
 
 
 def result_ranges(desc, base):
@@ -67,10 +93,12 @@ def result_ranges(desc, base):
 def check(desc, ctx):
     if desc.reserved_nonzero():
         raise DescriptorError(ERR_RESERVED, "reserved field")
-    if not ctx.training and (desc.out_kind or fm.FMT_BF16 in (desc.fmt_a, desc.fmt_b)):
-        raise DescriptorError(ERR_TRAINING, "out=mem or BF16")
+    if not ctx.training and (desc.out_kind or desc.trans_a or desc.trans_b or fm.FMT_BF16 in (desc.fmt_a, desc.fmt_b)):
+        raise DescriptorError(ERR_TRAINING, "out=mem, transpose or BF16")
     if desc.fmt_a >= fm.FMT_FP32 or desc.fmt_b >= fm.FMT_FP32 or not pe.legal_pair(desc.fmt_a, desc.fmt_b):
         raise DescriptorError(ERR_FORMAT, "format pair")
+    if (desc.trans_a and desc.fmt_a != fm.FMT_BF16) or (desc.trans_b and desc.fmt_b != fm.FMT_BF16):
+        raise DescriptorError(ERR_FORMAT, "transposed operand not BF16")
     if desc.m == 0 or desc.n == 0 or desc.k == 0 or desc.panel == 0:
         raise DescriptorError(ERR_FIELD, "empty dimension or panel")
     if desc.m > 1 and desc.out_pitch < 4 * desc.n:
@@ -80,9 +108,13 @@ def check(desc, ctx):
         ranges += result_ranges(desc, desc.out_addr)
     if any(hi > ctx.spm_bytes for _, hi in ranges):
         raise DescriptorError(ERR_FIELD, "range past the scratchpad")
+    if desc.out_kind and result_ranges(desc, desc.out_mem_addr)[-1][1] > MEM_LIMIT:
+        raise DescriptorError(ERR_FIELD, "result past 2^64")
     for value in (desc.a_addr, desc.b_addr, desc.out_addr, desc.a_pitch, desc.b_pitch, desc.out_pitch):
         if value % 32:
             raise DescriptorError(ERR_ALIGN, "address or pitch not a multiple of 32")
+    if desc.out_kind and desc.out_mem_addr % 32:
+        raise DescriptorError(ERR_ALIGN, "out_mem_addr not a multiple of 32")
 
 
 def footprint(desc, ctx):
@@ -104,13 +136,8 @@ def undefined_result(desc):
         return False
     bounds = lambda ranges: (min(lo for lo, _ in ranges), max(hi for _, hi in ranges))
     result = bounds(result_ranges(desc, desc.out_addr))
-    reads = [_rows(desc.a_addr, desc.a_pitch, desc.m, row_read_bytes(desc.fmt_a, desc.k))]
-    reads.append(_rows(desc.b_addr, desc.b_pitch, desc.n, row_read_bytes(desc.fmt_b, desc.k)))
-    if desc.fmt_a != fm.FMT_BF16:
-        reads.append(_rows(desc.a_scale_addr, desc.a_scale_pitch, desc.m, blocks_per_row(desc.fmt_a, desc.k)))
-    if desc.fmt_b != fm.FMT_BF16:
-        reads.append(_rows(desc.b_scale_addr, desc.b_scale_pitch, desc.n, blocks_per_row(desc.fmt_b, desc.k)))
-    return any(lo < result[1] and result[0] < hi for lo, hi in map(bounds, reads))
+    reads = [element_ranges(desc, "a"), element_ranges(desc, "b"), scale_ranges(desc, "a"), scale_ranges(desc, "b")]
+    return any(lo < result[1] and result[0] < hi for lo, hi in map(bounds, filter(None, reads)))
 
 
 def read_operand(spm, fmt, addr, pitch, scale_addr, scale_pitch, rows, k):
@@ -136,6 +163,25 @@ def read_operand(spm, fmt, addr, pitch, scale_addr, scale_pitch, rows, k):
     return codes, scales, defined
 
 
+def read_transposed(spm, addr, pitch, rows, k):
+    """BF16 codes (rows, padded K) of an operand stored [K][rows], zero past K, and defined flags."""
+    codes = np.zeros((rows, padded_k(fm.FMT_BF16, k)), dtype=np.int64)
+    defined = np.ones(rows, dtype=bool)
+    for step in range(k):
+        start = addr + step * pitch
+        codes[:, step] = np.frombuffer(spm.read(start, 2 * rows), dtype="<u2")
+        defined &= spm.defined_mask(start, 2 * rows).reshape(rows, 2).all(axis=1)
+    return codes, None, defined
+
+
+def read_side(spm, desc, side):
+    """Codes, scales and defined flags of A or B, as the array feeds them."""
+    fmt, addr, pitch, scale_addr, scale_pitch, rows, transposed = _operand(desc, side)
+    if transposed:
+        return read_transposed(spm, addr, pitch, rows, desc.k)
+    return read_operand(spm, fmt, addr, pitch, scale_addr, scale_pitch, rows, desc.k)
+
+
 def compute(fmt_a, fmt_b, a_codes, b_codes, a_scales, b_scales, init=None):
     """C[m][n] FP32 bits for every pair of A and B rows, in chunks of rows of A."""
     rows_a, k = a_codes.shape
@@ -155,25 +201,49 @@ def compute(fmt_a, fmt_b, a_codes, b_codes, a_scales, b_scales, init=None):
     return out
 
 
-def faults(desc, ctx):
-    """Every (error code, fault address) of the out=mem result writes.
+def tile_rows(rows, cols, panel, array_rows, array_cols):
+    """(row, first column, columns) of every row of every tile, in store order.
 
-    The drain writer's bursts are not specified, so every C row is cut as a
-    DMA store would cut it, and any failing burst can be the one reported.
+    The walk takes panels of stripes top to bottom, the column tiles of a
+    panel left to right and the stripes of a panel top to bottom, and a tile
+    stores its rows in order.
     """
+    stripes = -(-rows // array_rows)
+    order = []
+    for first_stripe in range(0, stripes, panel):
+        for first_col in range(0, cols, array_cols):
+            count = min(array_cols, cols - first_col)
+            for stripe in range(first_stripe, min(stripes, first_stripe + panel)):
+                for row in range(stripe * array_rows, min(rows, (stripe + 1) * array_rows)):
+                    order.append((row, first_col, count))
+    return order
+
+
+def store_faults(ctx, base, pitch, order):
+    """(error code, burst address) of the first failing result burst in store order, [] if none.
+
+    Each tile row is one single-beat burst whose address is its first byte.
+    Where SLVERR and DECERR regions meet one beat, either response can come.
+    """
+    for row, first_col, count in order:
+        lo = base + row * pitch + 4 * first_col
+        resps = ctx.mem.burst_resps(lo, lo + 4 * count, write=True)
+        if resps:
+            return [(ERR_OUT_WR_DECERR if resp == RESP_DECERR else ERR_OUT_WR_SLVERR, lo) for resp in resps]
+    return []
+
+
+def faults(desc, ctx):
+    """Every (error code, fault address) the out=mem result writes can report."""
     if not desc.out_kind:
         return []
-    out = []
-    for lo, hi in result_ranges(desc, desc.out_mem_addr):
-        for start, end in bursts(lo, hi - lo):
-            for resp in ctx.mem.burst_resps(start, end, write=True):
-                out.append((ERR_OUT_WR_DECERR if resp == RESP_DECERR else ERR_OUT_WR_SLVERR, start))
-    return out
+    order = tile_rows(desc.m, desc.n, max(1, desc.panel), ctx.array_rows, ctx.array_cols)
+    return store_faults(ctx, desc.out_mem_addr, desc.out_pitch, order)
 
 
 def execute(desc, ctx):
-    a_codes, a_scales, a_defined = read_operand(ctx.spm, desc.fmt_a, desc.a_addr, desc.a_pitch, desc.a_scale_addr, desc.a_scale_pitch, desc.m, desc.k)
-    b_codes, b_scales, b_defined = read_operand(ctx.spm, desc.fmt_b, desc.b_addr, desc.b_pitch, desc.b_scale_addr, desc.b_scale_pitch, desc.n, desc.k)
+    a_codes, a_scales, a_defined = read_side(ctx.spm, desc, "a")
+    b_codes, b_scales, b_defined = read_side(ctx.spm, desc, "b")
     defined = a_defined[:, None] & b_defined[None, :]
 
     init = None

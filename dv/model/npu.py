@@ -85,6 +85,8 @@ class Context:
     position: int = 0
     job_state: dict = field(default_factory=dict)
     opcodes: object = enc
+    array_rows: int = 16
+    array_cols: int = 8
 
 
 @dataclass
@@ -216,9 +218,11 @@ class Npu:
     the specification where the model can know them.
     """
 
-    def __init__(self, training=False, spm_bytes=SPM_BYTES, strict=True):
+    def __init__(self, training=False, spm_bytes=SPM_BYTES, strict=True, rows=16, cols=8):
         self.training = bool(training)
         self.spm_bytes = spm_bytes
+        self.array_rows = rows
+        self.array_cols = cols
         self.strict = strict
         self.mem = SystemMemory()
         self.spm = Scratchpad(spm_bytes)
@@ -306,7 +310,7 @@ class Npu:
             return None
 
         result = JobResult(start, job.job_id, job.length, job.record_addr)
-        context = Context(self.training, self.spm, self.mem, self.spm_bytes, seed=job.seed)
+        context = Context(self.training, self.spm, self.mem, self.spm_bytes, seed=job.seed, array_rows=self.array_rows, array_cols=self.array_cols)
         ran = []
         try:
             self._run_body(job, start, context, result, ran)

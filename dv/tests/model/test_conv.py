@@ -203,7 +203,8 @@ def test_dwconv_merges_taps_in_order():
 @pytest.mark.parametrize(
     "fields, error",
     [
-        (dict(reserved_geom=1), er.ERR_RESERVED),
+        (dict(reserved_kernel_w=1), er.ERR_RESERVED),
+        (dict(reserved_panel=2), er.ERR_RESERVED),
         (dict(fmt_a=6, fmt_b=6), er.ERR_TRAINING),
         (dict(fmt_a=0), er.ERR_FORMAT),
         (dict(stride_m1=4), er.ERR_FIELD),

@@ -118,10 +118,20 @@ def test_gemm_words():
 def test_conv_words():
     desc = enc.Conv(kernel_h_m1=6, kernel_w_m1=4, stride_m1=1, pad=3, c_in=3, c_out=64, in_h=224, in_w=225,
                     out_h=112, out_w=113, ifm_addr=1, ifm_scale_addr=2, w_addr=3, w_scale_addr=4, out_addr=5,
-                    pixel_pitch=6, w_pitch=7, out_pitch=8, ifm_scale_pitch=9, w_scale_pitch=10)
+                    pixel_pitch=6, w_pitch=7, out_pitch=8, ifm_scale_pitch=9, w_scale_pitch=10, fmt_a=2, fmt_b=5, acc=1, out_kind=1,
+                    out_mem_addr=0x1_2345_6780)
     data = desc.pack()
-    assert word(data, 2) == 6 | (4 << 8) | (1 << 16) | (3 << 19)
-    assert [word(data, n) for n in range(3, 15)] == [3 | (64 << 16), 224 | (225 << 16), 112 | (113 << 16), 1, 2, 3, 4, 5, 6, 7, 8, 9 | (10 << 16)]
+    assert word(data, 1) == 2 | (5 << 4) | (1 << 8) | (1 << 9) | (9 << 16)
+    assert word(data, 2) == 6 | (4 << 4) | (1 << 8) | (3 << 12) | (10 << 16)
+    assert [word(data, n) for n in range(3, 14)] == [3 | (64 << 16), 224 | (225 << 16), 112 | (113 << 16), 1, 2, 3, 4, 5, 6, 7, 8]
+    assert word(data, 14) == 0x23456780 and word(data, 15) == 1
+
+
+def test_gemm_transpose_bits():
+    data = enc.Gemm(fmt_a=6, fmt_b=6, trans_a=1).pack()
+    assert word(data, 1) == 6 | (6 << 4) | (1 << 12) | (1 << 16)
+    data = enc.Gemm(panel=0, trans_b=1).pack()
+    assert word(data, 1) == 1 << 17
 
 
 def test_vec_and_quant_words():
