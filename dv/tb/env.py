@@ -69,6 +69,21 @@ RESET_QUIET = (
 )
 
 
+# Inputs held at 0 until the AXI models take them over
+IDLE_INPUTS = (
+    "m_axi_awready",
+    "m_axi_wready",
+    "m_axi_bvalid",
+    "m_axi_arready",
+    "m_axi_rvalid",
+    "s_axil_awvalid",
+    "s_axil_wvalid",
+    "s_axil_arvalid",
+    "s_axil_bready",
+    "s_axil_rready",
+)
+
+
 class TestFailure(AssertionError):
     pass
 
@@ -107,50 +122,95 @@ class Env:
     # Start-up and reset
 
     async def start(self, reset_cycles=8):
-        # Give rst_n a falling edge, because flops that start from random
-        # values reset only on that edge or on a clock edge
+        # Hold every input of both AXI ports idle before the clock runs
+        for name in IDLE_INPUTS:
+            getattr(self.dut, name).value = 0
         self.dut.rst_n.value = 1
         await Timer(1, unit="ns")
+
+        # Set the reset synchronizer before the first reset. One that starts
+        # at 0 gives the flops behind it no falling reset edge, and some of
+        # them then keep their random start values through reset. Setting it
+        # takes no clock edge, so no checker sees the random state out of reset.
+        chain = self._sync_chain()
+        if chain is not None:
+            chain.value = (1 << len(chain.value)) - 1
+            await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         await Timer(1, unit="ns")
         self._clock_task = cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready", "s_axil_rready"):
-            getattr(self.dut, name).value = 0
         self.mem = AxiMemory(self.dut, self.clock, self.dut.rst_n, CLOCK_PS, self.config, seed=self.seed)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.dut, "s_axil"), self.clock, self.dut.rst_n, reset_active_level=False)
         self.axil.write_if.log.setLevel("WARNING")
         self.axil.read_if.log.setLevel("WARNING")
         await self.reset(reset_cycles)
 
+    def _sync_chain(self):
+        try:
+            return self.dut.u_rst_sync.sync_chain_q
+        except AttributeError:
+            self.log.warning("reset synchronizer chain not found; flops behind it reset only if it starts at 1 or X")
+            return None
+
     def cycle(self):
         return self.mem.cycle()
 
-    async def reset(self, cycles=8):
+    async def reset(self, cycles=8, offset_ps=0, poke=False):
         """Assert rst_n for some cycles; returns after the edge that ends reset.
 
-        The logic leaves reset on the second rising edge after rst_n rises.
-        Every edge up to that one is checked for quiet ports.
+        rst_n falls offset_ps after a falling clock edge, so a nonzero offset
+        asserts it at any phase, and rises at a falling edge. The logic
+        leaves reset on the second rising edge after rst_n rises. Every edge
+        up to that one, and the moment after rst_n falls, is checked for
+        quiet ports. With poke, the AXI4-Lite valids are held high in reset
+        with a write of CONTROL.ENABLE and a read, which must not be taken.
         """
         await FallingEdge(self.clock)
+        if offset_ps:
+            await Timer(offset_ps, unit="ps")
         self.dut.rst_n.value = 0
         self.in_reset = True
-        for _ in range(cycles):
+        await Timer(100, unit="ps")
+        self._check_quiet("as rst_n fell")
+        for cycle in range(cycles):
             await RisingEdge(self.clock)
             self._check_quiet("in reset")
-        await FallingEdge(self.clock)
+            await FallingEdge(self.clock)
+            self._check_quiet("in reset")
+            if poke:
+                self._poke(cycle < cycles - 1)
         self.dut.rst_n.value = 1
         for edge in range(2):
             await RisingEdge(self.clock)
             self._check_quiet(f"at edge {edge + 1} after rst_n rose")
+            if edge == 0:
+                await FallingEdge(self.clock)
+                self._check_quiet("between the edges after rst_n rose")
         self.in_reset = False
         if self.reset_faults:
             raise TestFailure("ports active during reset: " + "; ".join(self.reset_faults[:8]))
+
+    def _poke(self, active):
+        dut = self.dut
+        dut.s_axil_awaddr.value = REGS["CONTROL"]
+        dut.s_axil_wdata.value = 1
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_araddr.value = REGS["ID"]
+        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
+            getattr(dut, name).value = int(active)
 
     def _check_quiet(self, when):
         for name in RESET_QUIET:
             value = getattr(self.dut, name).value
             if not value.is_resolvable or int(value):
                 self.reset_faults.append(f"{name}={value} {when}")
+
+        # Check the response channels of the master take no beat
+        for channel in ("m_axi_r", "m_axi_b"):
+            valid = getattr(self.dut, channel + "valid").value
+            ready = getattr(self.dut, channel + "ready").value
+            if valid.is_resolvable and ready.is_resolvable and int(valid) and int(ready):
+                self.reset_faults.append(f"{channel} handshake {when}")
 
     async def cycles(self, count):
         await ClockCycles(self.clock, count)
@@ -208,7 +268,8 @@ class Env:
         model.mem.add_error(lo, hi, resp, on_read, on_write)
 
     def new_model(self, strict=True):
-        return Npu(training=bool(self.training), spm_bytes=self.spm_bytes, strict=strict)
+        return Npu(training=bool(self.training), spm_bytes=self.spm_bytes, strict=strict,
+                   rows=self.rows, cols=self.cols)
 
     def configure(self, config):
         self.config = config

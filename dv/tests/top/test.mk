@@ -5,17 +5,17 @@ TOP_TEST_BINDS := dv/bind/common/common_bind.f dv/bind/spm/spm_bind.f dv/bind/dm
 
 # The scratchpad SRAM starts from random values, so that stores of bytes
 # nothing has written carry known bits. The rest starts from X, which shows
-# any flop that reset leaves unknown. A random start of the whole top would
-# hide the reset, because a synchronizer that starts at 0 gives the flops
-# behind it no reset edge.
+# any flop that reset leaves unknown. The reset, random and one GEMM test
+# start the whole top at random instead (TOP_RANDOM_ALL). The testbench sets
+# the reset synchronizer before the first reset, because a synchronizer that
+# starts at 0 gives the flops behind it no reset edge.
 TOP_RANDOM_INIT := dv_ram_sp
+TOP_RANDOM_ALL := dv_npu_top
 
-# The VQ checker does not build under Verilator 5.052, so Verilator runs go
-# without it. Verilator can only start every flop at random, which has the
-# synchronizer trouble above, so there every flop starts at 0.
+# Verilator can only start every flop at random, so there every flop starts at 0
 ifeq ($(SIM),verilator)
-TOP_TEST_BINDS := $(filter-out dv/bind/vq/vq_bind.f,$(TOP_TEST_BINDS))
 TOP_RANDOM_INIT :=
+TOP_RANDOM_ALL :=
 endif
 TOP_TEST_FILES := rtl/top/top.f $(TOP_TEST_BINDS)
 
@@ -50,13 +50,75 @@ $(eval $(call top_test,top_fetch_behind_wait,fetch_behind_wait,110,0,$(TOP_REDUC
 $(eval $(call top_test,top_gemm_mxint8,gemm_mxint8,108,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
 $(eval $(call top_test,top_gemm_formats,gemm_formats,109,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
 $(eval $(call top_test,top_gemm_rate,gemm_rate,111,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
-
-# The FIFO checker compares a count across reset, so a reset in mid-traffic trips it
-top_reset_FILES := rtl/top/top.f $(filter-out dv/bind/common/common_bind.f,$(TOP_TEST_BINDS))
+top_reset_RANDOM_INIT := $(TOP_RANDOM_ALL)
+top_gemm_mxint8_RANDOM_INIT := $(TOP_RANDOM_ALL)
 
 # Reduced training build
 $(eval $(call top_test,top_out_mem,gemm_out_mem,113,1,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
 
+# Training features and format pairs, in test_top_training.py and test_top_pairs.py
+define top_module_test
+$(call top_test,$1,$2,$3,$4,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
+$1_MODULE := $5
+endef
+$(eval $(call top_module_test,top_transpose,transpose,121,1,test_top_training))
+$(eval $(call top_module_test,top_backward_chain,backward_chain,122,1,test_top_training))
+$(eval $(call top_module_test,top_conv_out_mem,conv_out_mem,123,1,test_top_training))
+$(eval $(call top_module_test,top_conv_store_error,conv_store_error,124,1,test_top_training))
+$(eval $(call top_module_test,top_bf16_conv,bf16_conv,129,1,test_top_training))
+$(eval $(call top_module_test,top_training_rejects,training_rejects,125,0,test_top_training))
+$(eval $(call top_module_test,top_pairs_fp8,pairs_fp8,126,1,test_top_pairs))
+$(eval $(call top_module_test,top_pairs_fp6,pairs_fp6,127,1,test_top_pairs))
+$(eval $(call top_module_test,top_pairs_fp4_int8_bf16,pairs_fp4_int8_bf16,128,1,test_top_pairs))
+$(eval $(call top_module_test,top_overlap_inference,overlap_inference,131,0,test_top_overlap))
+$(eval $(call top_module_test,top_overlap_conflicts,overlap_conflicts,132,0,test_top_overlap))
+$(eval $(call top_module_test,top_overlap_training,overlap_training,133,1,test_top_overlap))
+$(eval $(call top_module_test,top_overlap_training_conflicts,overlap_training_conflicts,134,1,test_top_overlap))
+$(eval $(call top_module_test,top_overlap_store_latency,overlap_store_latency,135,1,test_top_overlap))
+# Around 100 s each alone, and several times that on a loaded machine
+$(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
+# Around 100 s alone, and up to three times that on a loaded machine
+top_transpose_TIMEOUT := 600
+
 # Target 4 at the shipped size, which runs for 11 to 14 minutes
 $(eval $(call top_test,top_perf,perf_mxfp8,112,0,,))
 top_perf_TIMEOUT := 3600
+
+# DMA loads beside a streaming MXFP8 GEMM and target 4 as equal tiles, at the shipped size
+$(eval $(call top_test,top_dma_under_gemm,dma_under_gemm,114,0,,))
+top_dma_under_gemm_MODULE := test_top_perf
+top_dma_under_gemm_TIMEOUT := 3600
+$(eval $(call top_test,top_perf_tiled,perf_tiled,116,0,,))
+top_perf_tiled_MODULE := test_top_perf
+top_perf_tiled_TIMEOUT := 3600
+
+# A stream of 4 KiB loads through the DMA queue, with a scratchpad that holds all of them
+$(eval $(call top_test,top_dma_stream,dma_stream,115,0,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
+top_dma_stream_MODULE := test_top_perf
+
+# Random job streams with the semaphore monitor: $1 test name, $2 seed, $3 TRAINING, $4 sizes, $5 testbench environment
+define top_random_test
+$(call top_test,$1,random_jobs,$2,$3,$4,$5)
+$1_MODULE := test_top_random
+$1_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
+$1_RANDOM_INIT := $(TOP_RANDOM_ALL)
+endef
+$(eval $(call top_random_test,top_random_inference_1,201,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
+$(eval $(call top_random_test,top_random_inference_2,202,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
+$(eval $(call top_random_test,top_random_training_1,211,1,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
+$(eval $(call top_random_test,top_random_training_2,212,1,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
+top_random_training_1_ENV += NPU_RANDOM_TRANSPOSE=1 NPU_RANDOM_CONV_OUT_MEM=1
+top_random_training_2_ENV += NPU_RANDOM_TRANSPOSE=1 NPU_RANDOM_CONV_OUT_MEM=1
+
+# One seed at the shipped size, with fewer jobs to keep it short
+$(eval $(call top_random_test,top_random_shipped,221,0,,NPU_RANDOM_ROUNDS=2 NPU_RANDOM_JOBS=8))
+top_random_shipped_TIMEOUT := 900
+
+# Resets at random phases, under traffic, with accesses in the first cycle after each
+define top_reset_test
+$(call top_test,$1,reset_sequences,$2,$3,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
+$1_MODULE := test_top_reset
+$1_RANDOM_INIT := $(TOP_RANDOM_ALL)
+endef
+$(eval $(call top_reset_test,top_reset_inference,301,0))
+$(eval $(call top_reset_test,top_reset_training,302,1))

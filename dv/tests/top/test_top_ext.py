@@ -1170,7 +1170,7 @@ async def corners(dut):
 
 @cocotb.test()
 async def conv_out_kind(dut):
-    """Training build: a CONV and a DWCONV with out_kind 1 are illegal (ERR_FIELD), and the next job runs.
+    """Training build: a CONV and a DWCONV with out_kind 1 store their results to system memory, and the next job runs.
 
     The records are first checked against the CONV legality table, and then
     the whole image against the model.
@@ -1193,16 +1193,16 @@ async def conv_out_kind(dut):
     await env.driver.post(ring.tail)
     await env.wait_done(ring.tail % ring.entries, False, 50_000)
     drain = [hex(burst.addr) for burst in env.mem.writes if burst.ident == 33]
-    expect(not drain, f"result stores on write ID 33 at {drain[:8]} ({len(drain)} bursts) from descriptors without a memory address")
+    expect(drain, "no result stores on write ID 33 from the CONV and DWCONV with out_kind 1")
     problems = []
     for number, (_, label) in enumerate(cases):
-        for job_id, expected in ((57 + 2 * number, (STATUS_ABORTED, ERR_FIELD, 2)), (58 + 2 * number, (STATUS_OK, 0, 0))):
+        for job_id, expected in ((57 + 2 * number, (STATUS_OK, 0, 0)), (58 + 2 * number, (STATUS_OK, 0, 0))):
             record = env.mem.read(record_addr(job_id), 16)
             seen = (record[4], record[5], int.from_bytes(record[8:10], "little"))
             if int.from_bytes(record[0:4], "little") != job_id or seen != expected:
                 problems.append(f"job {job_id} ({label}): record {record.hex()} gives status, error, index {seen}, expected {expected}")
     expect(not problems, "; ".join(problems))
-    dut._log.info("records match the legality table: ERR_FIELD at index 2, then a clean job")
+    dut._log.info("records match the legality table: both jobs complete")
 
     # Compare everything with the model
     model.load_ring(ring)

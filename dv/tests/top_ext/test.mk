@@ -4,11 +4,9 @@ TOP_EXT_BINDS := dv/bind/common/common_bind.f dv/bind/spm/spm_bind.f dv/bind/dma
   dv/bind/pe/pe_bind.f dv/bind/array/array_bind.f dv/bind/vq/vq_bind.f dv/bind/cmd/cmd_bind.f
 
 # Start the SRAM macros from random values and every other flop from X, as
-# the tests in dv/tests/top do, and drop the VQ checker under Verilator,
-# which cannot build it
+# the tests in dv/tests/top do
 TOP_EXT_RANDOM_INIT := dv_ram_sp
 ifeq ($(SIM),verilator)
-TOP_EXT_BINDS := $(filter-out dv/bind/vq/vq_bind.f,$(TOP_EXT_BINDS))
 TOP_EXT_RANDOM_INIT :=
 endif
 
@@ -41,3 +39,26 @@ $(eval $(call top_ext_test,top_corners,corners,207,0))
 # Reduced training build
 $(eval $(call top_ext_test,top_training,training,204,1))
 $(eval $(call top_ext_test,top_conv_out_kind,conv_out_kind,208,1))
+
+# Shipped size, training build: one GEMM per element width and one CONV, in dv/tests/top/test_top_pairs.py
+define top_shipped_test
+TESTS += top_$1
+top_$1_KIND := cocotb
+top_$1_TOP := dv_npu_top
+top_$1_FILES := rtl/top/top.f $(TOP_EXT_BINDS)
+top_$1_MODULE := test_top_pairs
+top_$1_DIR := dv/tests/top
+top_$1_TESTCASE := \.$1$$$$
+top_$1_PARAMS := TRAINING=1
+top_$1_ENV := NPU_TRAINING=1
+top_$1_SEED := $2
+top_$1_RANDOM_INIT := $(TOP_EXT_RANDOM_INIT)
+endef
+$(eval $(call top_shipped_test,shipped_8bit,261))
+$(eval $(call top_shipped_test,shipped_6bit,262))
+$(eval $(call top_shipped_test,shipped_4bit,263))
+$(eval $(call top_shipped_test,shipped_bf16,264))
+$(eval $(call top_shipped_test,shipped_conv,265))
+$(eval $(call top_shipped_test,transpose_rate,266))
+top_transpose_rate_MODULE := test_top_training
+top_transpose_rate_TIMEOUT := 600
