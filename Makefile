@@ -53,13 +53,16 @@ help:
 	@echo "  test             every registered test ($(words $(TESTS)) registered)"
 	@echo "  test-<name>      one test; SIM=verilator runs it under Verilator"
 	@echo "  mutants          the enabled rows of dv/mutants/table.csv"
-	@echo "  formal           the scratchpad arbitration and semaphore proofs"
+	@echo "  coverage         every simulated test under Verilator, with line, branch and cover point figures"
+	@echo "  formal           the scratchpad arbitration, semaphore and queue order proofs"
 	@echo "  model-report     the reference model's accuracy figures"
 	@echo "  synth-<top>      synthesis and timing of one unit top"
 	@echo "  synth            synthesis and timing of the full-size top"
 	@echo "  synth-summary    one line per synthesized block"
 	@echo "  eqcheck-<top>    equivalence of a synthesized netlist with its RTL"
 	@echo "  pnr              layout of the PE and the reduced array tile, with sign-off checks"
+	@echo "  gate-test        top-level test of the synthesized reduced top (DMA, GEMM, VEC, QUANT)"
+	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
 	@echo "  clean            remove $(BUILD)/"
 	@echo "Shipped builds: $(if $(TOP_SOURCE),$(BUILDS) of $(TOP),none yet ($(TOP) not found))"
 
@@ -164,13 +167,43 @@ test: $(addprefix test-run-,$(TESTS))
 mutants:
 	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS)
 # ---------------------------------------------------------------------------
+# Coverage
+
+# Every simulated test runs under Verilator with coverage in its own build
+# folder; the report merges the data and judges lines and branches of rtl/.
+# Tests of the full-size array, alone or in the top, are left out: their
+# Verilator model is hundreds of megabytes of C++ that takes longer to compile
+# than the whole regression, and the reduced-size tests run the same lines.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_FULL_SIZE = $(foreach t,$(TESTS),$(if $(filter dv_array_tb dv_npu_top,$($t_TOP)),$(if \
+  $(filter ROWS=%,$($t_PARAMS)),,$t)))
+COVERAGE_TESTS = $(filter-out $(COVERAGE_FULL_SIZE),$(foreach t,$(TESTS),$(if $(filter cocotb sv,$($t_KIND)),$t)))
+
+.PHONY: coverage coverage-run
+
+coverage:
+	@echo "coverage: $(words $(COVERAGE_TESTS)) tests; left out at full size: $(strip $(COVERAGE_FULL_SIZE))"
+	@status=0; \
+	$(MAKE) --no-print-directory SIM=verilator SIM_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-run || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --exclusions dv/coverage/exclusions.txt \
+	  $(COVERAGE_TESTS) || status=1; \
+	exit $$status
+
+coverage-run: $(addprefix test-run-,$(COVERAGE_TESTS))
+	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(COVERAGE_TESTS)
+
+# ---------------------------------------------------------------------------
 # Formal proofs
 
 # Each entry is a folder under dv/formal/ and a task of its .sby file. The
 # shipped-size wait bounds of the scratchpad arbiter are left out because the
-# proof does not finish; the reduced and medium tasks prove them.
+# proof does not finish, not even with one port watched at a time; the reduced
+# and medium tasks prove them. The queue order task is bounded at 12 cycles.
 FORMAL_RUNS := spm/dv_spm_arb.sby:reduced spm/dv_spm_arb.sby:medium \
-  spm/dv_spm_arb.sby:shipped_safety cmd/dv_cmd_sem.sby:
+  spm/dv_spm_arb.sby:shipped_safety cmd/dv_cmd_sem.sby: \
+  spm/dv_spm_window.sby:slots2 spm/dv_spm_window.sby:slots4 \
+  dma/dv_dma_ld.sby:ids4 dma/dv_dma_ld.sby:ids32 dma/dv_dma_st.sby:ids4 dma/dv_dma_st.sby:ids16 \
+  cmd/dv_cmd_queue.sby:wait cmd/dv_cmd_queue.sby:order
 FORMAL_OUT := $(abspath $(BUILD))/formal
 
 .PHONY: formal

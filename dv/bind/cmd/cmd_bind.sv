@@ -32,7 +32,17 @@ bind dv_cmd_queue dv_cmd_queue_checker u_dv_cmd_queue_checker (
     .queue_head_valid(queue_head_valid),
     .queue_head_footprint(queue_head_meta.footprint),
     .flight_meta(flight_meta_q),
-    .queue_job_empty(queue_job_empty)
+    .queue_job_empty(queue_job_empty),
+    .disp_queue_valid(disp_queue_valid),
+    .queue_disp_ready(queue_disp_ready),
+    .disp_queue_meta(disp_queue_meta),
+    .queue_sem_wait_id(queue_sem_wait_id),
+    .queue_sem_wait_count(queue_sem_wait_count),
+    .queue_sem_inc_valid(queue_sem_inc_valid),
+    .queue_sem_inc_id(queue_sem_inc_id),
+    .queue_job_retired(queue_job_retired),
+    // Reach up to the semaphores beside the queues
+    .sem_count(u_sem.sem_count)
 );
 
 bind dv_cmd dv_cmd_checker u_dv_cmd_checker (

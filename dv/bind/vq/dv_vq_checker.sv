@@ -47,12 +47,27 @@ module dv_vq_checker
   a_no_done_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !abort);
 
+  // Copy the ports into packed arrays at module level. Verilator takes no
+  // sampled value function of an unpacked array element, and in a generate
+  // loop it takes that of a loop-local signal from the first iteration.
+  dv_spm_req_t [WR_PORTS-1:0] wr_req_packed;
+  logic [RD_PORTS-1:0][SPM_WADDR_W:0] rd_req_packed;
+
+  always_comb begin
+    for (int p = 0; p < WR_PORTS; p++) begin
+      wr_req_packed[p] = wr_req[p];
+    end
+    for (int p = 0; p < RD_PORTS; p++) begin
+      rd_req_packed[p] = {rd_req[p].addr, rd_req[p].write};
+    end
+  end
+
   // Start no write while aborting
   for (genvar p = 0; p < WR_PORTS; p++) begin : g_wr
     a_wr_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid[p] && !wr_ready[p] |=> wr_valid[p] && $stable(
-        wr_req[p]
+        wr_req_packed[p]
     ));
 
     a_wr_no_new_in_abort :
@@ -64,12 +79,13 @@ module dv_vq_checker
         wr_valid[p] |-> wr_req[p].write && (wr_req[p].mask != '0));
   end
 
-  // Hold read requests and keep room for every read in flight
+  // Hold read requests and keep room for every read in flight. The data and
+  // mask of a read mean nothing and are not compared.
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_rd
     a_rd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_valid[p] && !rd_ready[p] |=> rd_valid[p] && $stable(
-        rd_req[p]
+        rd_req_packed[p]
     ));
 
     a_rd_is_read :

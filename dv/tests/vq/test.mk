@@ -54,3 +54,20 @@ endef
 $(eval $(call vq_training_rerun,quant_stream,13))
 $(eval $(call vq_training_rerun,mixed_stream,32))
 $(eval $(call vq_training_rerun,abort_and_reset,42))
+
+# Abort at every cycle of a descriptor's start, in both builds
+TESTS += vq_abort_states vq_abort_states_training
+vq_abort_states_KIND := cocotb
+vq_abort_states_TOP := dv_vq_tb
+vq_abort_states_FILES := $(VQ_TEST_FILES)
+vq_abort_states_MODULE := test_vq_abort_states
+vq_abort_states_DIR := dv/tests/vq
+vq_abort_states_SEED := 71
+vq_abort_states_training_KIND := cocotb
+vq_abort_states_training_TOP := dv_vq_tb
+vq_abort_states_training_FILES := $(VQ_TEST_FILES)
+vq_abort_states_training_MODULE := test_vq_abort_states
+vq_abort_states_training_DIR := dv/tests/vq
+vq_abort_states_training_SEED := 72
+vq_abort_states_training_PARAMS := TRAINING=1
+vq_abort_states_training_ENV := VQ_TRAINING=1
