@@ -4,6 +4,14 @@
 SIM ?= poppy
 TEST_TIMEOUT ?= 300
 SIM_COVERAGE ?= 0
+# A Verilator model of the top compiles for many minutes, and tests that share
+# it wait for it under the build limit
+VERILATOR_BUILD_TIMEOUT ?= 3600
+# Compile jobs of one Verilator model, outside make's job server, whose slots
+# the tests that wait on a shared model would otherwise hold
+VERILATOR_BUILD_JOBS ?= 4
+# Wall-clock limits of runs under Verilator with coverage, as a multiple of the test's own
+VERILATOR_TIMEOUT_SCALE ?= 3
 TIMESCALE := 1ns/1ps
 
 # Look a value up once, on first use: $1 name, $2 shell command
@@ -54,7 +62,12 @@ poppy_run_cocotb = $(cocotb_env) poppy sim $(poppy_common) $(poppy_random_init) 
 poppy_check_cocotb =
 
 # Verilator
-verilator_dir = $(call test_out,$1)/verilator
+# Tests with the same top, sources, parameters and defines share one model,
+# built under a lock by the first of them, so that a regression compiles each
+# configuration once
+verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE)
+verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(shell printf '%s' '$(strip $(verilator_key))' | md5sum | cut -c1-12)
+verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
   -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 \
   $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
@@ -64,11 +77,13 @@ verilator_plusargs = +verilator+seed+$(call test_seed,$1) \
   $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+$(call test_out,$1)/coverage.dat) \
   $($1_PLUSARGS)
 
-verilator_build_sv = verilator --binary --timing --x-initial unique $(verilator_common)
+verilator_build_sv = mkdir -p $(BUILD)/verilator && $(verilator_lock) verilator --binary --timing \
+  --build-jobs $(VERILATOR_BUILD_JOBS) --x-initial unique $(verilator_common)
 verilator_run_sv = $(verilator_dir)/V$($1_TOP) $(verilator_plusargs)
 verilator_check_sv = grep -q 'Verilog [$$]finish' $(call test_out,$1)/sim.log
 
-verilator_build_cocotb = verilator -cc --exe --build --x-initial unique $(verilator_common) \
+verilator_build_cocotb = mkdir -p $(BUILD)/verilator && $(verilator_lock) verilator -cc --exe --build \
+  --build-jobs $(VERILATOR_BUILD_JOBS) --x-initial unique $(verilator_common) \
   --vpi --public-flat-rw --prefix Vtop -o Vtop \
   -LDFLAGS '-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator' \
   $(COCOTB_SHARE)/lib/verilator/verilator.cpp
@@ -89,5 +104,6 @@ sim_script = $(if $(filter pytest,$($1_KIND)),$(call pytest_$2,$1), \
 define sim_test
 $(shell mkdir -p $(call test_out,$1))$(file >$(call test_out,$1)/build.sh,$(call sim_script,$1,build))$(file >$(call test_out,$1)/run.sh,$(call sim_script,$1,run))$(file >$(call test_out,$1)/check.sh,$(call sim_script,$1,check))$(PYTHON) dv/run_test.py run --out $(call test_out,$1) --name $1 \
   --kind '$($1_KIND)' --top '$($1_TOP)' --module '$($1_MODULE)' --files '$($1_FILES)' \
-  --timeout $(call test_timeout,$1) --known $(KNOWN_ISSUES)
+  --known $(KNOWN_ISSUES) $(if $(filter verilator,$(SIM)),--build-timeout $(VERILATOR_BUILD_TIMEOUT) \
+  --timeout $(shell expr $(call test_timeout,$1) \* $(VERILATOR_TIMEOUT_SCALE)),--timeout $(call test_timeout,$1))
 endef

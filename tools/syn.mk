@@ -32,19 +32,18 @@ SYN_UNIT_BLOCKS := $(filter-out dv_npu_top,$(SYN_BLOCKS))
 dv_npu_top_SYN_SDC := syn/dv_npu_top.sdc
 dv_pe_SYN_STAGES := 1
 dv_pe_SYN_REF := 1
-dv_pnr_tile_SYN_STAGES := 1
 dv_array_SYN_KEEP := dv_pe
 dv_npu_top_SYN_KEEP := dv_pe
 syn_sdc = $(or $($1_SYN_SDC),syn/constraints.sdc)
 syn_lists = $(call unit_lists,$(call syn_unit,$1))
 
 # Synthesize one block: $1 top, $2 output folder, $3 parameters, $4 file lists, $5 SDC,
-# $6 1 to write the equivalence reference
+# $6 1 to write the equivalence reference, $7 1 to write the stages, $8 black boxes
 define syn_run
 mkdir -p $2 && echo "synth $1: $(or $3,default parameters) -> $2" && \
 if TMPDIR=/tmp gatesyn tools/syn.tcl top=$1 out=$2 sdc=$5 lists=$(call commas,$4) \
     params=$(call commas,$3) libs=$(call commas,$(SYN_LIBS)) threads=$(SYN_THREADS) \
-    stages=$(or $($1_SYN_STAGES),0) keep=$(call commas,$($1_SYN_KEEP)) \
+    stages=$(or $7,$($1_SYN_STAGES),0) keep=$(call commas,$(filter-out $8,$($1_SYN_KEEP))) boxes=$(call commas,$8) \
     ref=$(or $($1_SYN_REF),$6,0) > $2/syn.log 2>&1; \
 then $(PYTHON) tools/syn_report.py check $2; \
 else echo "synth $1: gatesyn failed, see $2/syn.log"; tail -20 $2/syn.log; exit 1; fi
@@ -69,31 +68,49 @@ synth-summary:
 # ---------------------------------------------------------------------------
 # Equivalence of a synthesized or routed netlist with its RTL
 
+EQ_BUDGET ?= 1800
+EQ_THREADS ?= 2
+EQ_LIBS = [$(call commas,$(foreach l,$(SYN_LIBS),'$l'))]
+
+# Write the job and prove; the inputs lie in $2/in: $1 label, $2 work folder, $3 golden
+# files, $4 candidate files, $5 top, $6 extra job lines. Only exit 0 passes.
+define eq_check
+printf '%s\n' \
+  "input_paths:" \
+  "  - [$(call commas,$(foreach f,$3,'in/$f'))]" \
+  "  - [$(call commas,$(foreach f,$4,'in/$f'))]" \
+  "verilog_design1_top: '$5'" \
+  "verilog_design2_top: '$5'" \
+  "liberty_files: $(EQ_LIBS)" \
+  "mode: replace" \
+  "clock: ['clk']" \
+  "reset: {rst_n: 0}" \
+  "reset_cycles: 2" \
+  "budget_wall_s: $(EQ_BUDGET)" \
+  "threads: $(EQ_THREADS)" \
+  "report_json: report.json" \
+  $6 > $2/job.yaml && \
+cd $2 && start=$$(date +%s) && if eqcheck --config job.yaml > eqcheck.log 2>&1; \
+then touch passed; echo "eqcheck $1: equivalent in $$(( $$(date +%s) - start )) s ($2)"; \
+else status=$$?; echo "eqcheck $1: FAILED with exit $$status after $$(( $$(date +%s) - start )) s, see $2/eqcheck.log"; \
+  grep -i 'verdict' eqcheck.log | tail -3; exit 1; fi
+endef
+
 # Prove one netlist against the reference of its synthesis run: $1 top, $2 work folder,
 # $3 netlist, $4 synthesis folder, $5 extra job lines
 define eq_run
 rm -rf $2 && mkdir -p $2/in && cp $3 $2/in/net.v && cp $4/ref.v $4/ref.v.boxes $2/in/ && \
 $(if $(wildcard $4/stages),cp -r $4/stages $2/in/stages && ) \
-printf '%s\n' \
-  "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/net.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$1'" \
-  "verilog_design2_top: '$1'" \
-  "liberty_files: [$(call commas,$(foreach l,$(SYN_LIBS),'$l'))]" \
-  "mode: replace" \
-  "golden_x: free" \
-  "coarse_cells: true" \
-  "clock: ['clk']" \
-  "reset: {rst_n: 0}" \
-  "reset_cycles: 2" \
-  "budget_wall_s: 1800" \
-  "report_json: report.json" \
-  $(if $(wildcard $4/stages),"hints: ['in/stages']") \
-  $5 > $2/job.yaml && \
-cd $2 && if eqcheck --config job.yaml > eqcheck.log 2>&1; \
-then touch passed; echo "eqcheck $1: equivalent ($2)"; \
-else status=$$?; echo "eqcheck $1: FAILED with exit $$status, see $2/eqcheck.log"; tail -15 eqcheck.log; exit 1; fi
+$(call eq_check,$1,$2,ref.v ref.v.boxes,net.v ref.v.boxes,$1,"golden_x: $(or $($1_EQ_X),free)" "coarse_cells: true" \
+  $(if $(wildcard $4/stages),"hints: ['in/stages']") $5)
+endef
+
+# Prove the routed netlist against the synthesized one: $1 block
+define eq_layout
+rm -rf $(PNR_OUT)/$1/eq/layout && mkdir -p $(PNR_OUT)/$1/eq/layout/in && \
+cp $(PNR_OUT)/$1/syn/net.v $(PNR_OUT)/$1/eq/layout/in/net.v && \
+cp $(call pnr_results,$1)/6_final.v $(PNR_OUT)/$1/eq/layout/in/final.v && \
+$(call eq_check,$1 layout,$(PNR_OUT)/$1/eq/layout,net.v,final.v,$1,"coarse_cells: false" "golden_x: free" $(pnr_eq_job))
 endef
 
 .PHONY: eqcheck $(addprefix eqcheck-,$(SYN_ALL))
@@ -114,6 +131,20 @@ PNR_CORES ?= $(JOBS)
 # The tile is a thin wrapper in syn/ around the reduced array and scratchpad
 dv_pnr_tile_PNR_CONFIG := syn/tile/config.mk
 dv_pnr_tile_PNR_LISTS := rtl/common/common.f rtl/spm/spm.f rtl/pe/pe.f rtl/array/array.f syn/tile/tile.f
+
+# The whole tile gave no answer within the budget, so it is built and proved
+# unit by unit, bottom up: the PE, the array with the PE as a black box, and
+# the tile with the array as a black box. Each unit is synthesized alone with
+# its stages, the netlists are joined for layout, and the routed netlist is
+# proved against the joined one.
+dv_pnr_tile_UNITS := dv_pe dv_array dv_pnr_tile
+dv_pnr_tile_UNIT_PARAMS_dv_pe := TRAINING=0
+dv_pnr_tile_UNIT_PARAMS_dv_array := ROWS=4 COLS=2 TRAINING=0
+
+# The streamers' tag FIFO of 12 entries reads x past its end in the reference,
+# where its pointers never go, so the array's proof takes x as a don't-care
+dv_array_EQ_X := dont_care
+
 dv_pe_PNR_CONFIG := syn/pe/config.mk
 dv_pe_PNR_LISTS = $(call syn_lists,dv_pe)
 
@@ -125,9 +156,29 @@ pnr_flow = $(MAKE) --no-print-directory -C $(PNR_OUT)/$1/flow -f $(FLOW_HOME)/Ma
 
 pnr_eq_job := "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
 
+# Synthesize the units of a block one by one, each with the units before it as
+# black boxes, and join their netlists: $1 block
+define pnr_units
+$(foreach u,$($1_UNITS),$(call syn_run,$u,$(PNR_OUT)/$1/syn/$u,$($1_UNIT_PARAMS_$u),$($1_PNR_LISTS),syn/constraints.sdc,1,1,$(call unit_boxes,$1,$u)) && \
+  $(call unit_params_off,$1,$u) && ) \
+cat $(foreach u,$($1_UNITS),$(PNR_OUT)/$1/syn/$u/net.v) > $(PNR_OUT)/$1/syn/net.v && \
+echo "synth $1: joined $($1_UNITS) into $(PNR_OUT)/$1/syn/net.v"
+endef
+unit_boxes = $(filter-out $2,$(call units_before,$1,$2))
+# Drop the parameters that gatesyn writes on black-box instances, after
+# checking them against those the unit was built with: $1 block, $2 unit
+unit_params_off = mv $(PNR_OUT)/$1/syn/$2/net.v $(PNR_OUT)/$1/syn/$2/built.v && \
+  $(PYTHON) tools/box_params.py $(PNR_OUT)/$1/syn/$2/built.v $(PNR_OUT)/$1/syn/$2/net.v \
+  $(foreach b,$(call unit_boxes,$1,$2),--box $b:$(call commas,$($1_UNIT_PARAMS_$b)))
+units_before = $(wordlist 1,$(words $(call position,$2,$($1_UNITS))),$($1_UNITS))
+position = $(if $(filter $1,$(firstword $2)),x,x $(call position,$1,$(wordlist 2,$(words $2),$2)))
+
 .PHONY: pnr $(foreach s,pnr pnr-layout pnr-check,$(addprefix $s-,$(PNR_BLOCKS)))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# Lay out one block after the other, then judge all in one table
+pnr:
+	@start=$$(date +%s); $(foreach b,$(PNR_BLOCKS),$(MAKE) --no-print-directory pnr-$b; \
+	  echo "pnr $b: $$(( $$(date +%s) - start )) s since the start";) true
 	@$(PYTHON) tools/syn_report.py pnr $(addprefix $(PNR_OUT)/,$(PNR_BLOCKS))
 
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-layout-%
@@ -136,7 +187,13 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-layout-%
 # Synthesize and lay out
 $(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow
-	@$(call syn_run,$*,$(PNR_OUT)/$*/syn,,$($*_PNR_LISTS),syn/constraints.sdc,1)
+	@$(if $($*_UNITS),$(call pnr_units,$*),$(call syn_run,$*,$(PNR_OUT)/$*/syn,,$($*_PNR_LISTS),syn/constraints.sdc,1))
+	@$(MAKE) --no-print-directory pnr-flow-$*
+
+# Lay out the synthesized netlist
+.PHONY: $(addprefix pnr-flow-,$(PNR_BLOCKS))
+$(addprefix pnr-flow-,$(PNR_BLOCKS)): pnr-flow-%:
+	@rm -rf $(PNR_OUT)/$*/flow && mkdir -p $(PNR_OUT)/$*/flow
 	@echo "pnr $*: layout in $(PNR_OUT)/$*/flow"
 	@if TMPDIR=/tmp $(call pnr_flow,$*) finish > $(PNR_OUT)/$*/flow/flow.log 2>&1; \
 	then echo "pnr $*: layout done"; \
@@ -148,9 +205,30 @@ $(addprefix pnr-check-,$(PNR_BLOCKS)): pnr-check-%:
 	  WC_LIBS="$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)" BC_LIBS="$(SYN_BC_LIBS) $(SYN_MACRO_LIBS)" \
 	  laypnr -exit -no_splash $(CURDIR)/syn/pnr_report.tcl > signoff.log 2>&1 \
 	  || { echo "pnr $*: sign-off report FAILED"; tail -20 signoff.log; exit 1; }
-	@-$(call eq_run,$*,$(PNR_OUT)/$*/eq,$(call pnr_results,$*)/6_final.v,$(PNR_OUT)/$*/syn,$(pnr_eq_job))
+	@-$(MAKE) --no-print-directory pnr-eq-$*
 	@-$(MAKE) --no-print-directory pnr-xsim-$*
 	@$(PYTHON) tools/syn_report.py pnr $(PNR_OUT)/$*
+
+# Prove the routed netlist against the RTL, whole or unit by unit with the
+# proofs side by side. A unit proof that passed on the current unit netlist is
+# kept, so pnr-units-eq-<block> can run while the block is laid out.
+# proofs.txt names every proof that the report must find passed.
+eq_unit_fresh = [ $(PNR_OUT)/$1/eq/$2/passed -nt $(PNR_OUT)/$1/syn/$2/net.v ]
+eq_units = $(foreach u,$($1_UNITS),( if $(call eq_unit_fresh,$1,$u); \
+  then echo "eqcheck $u: equivalent, proved on this netlist before"; \
+  else $(call eq_run,$u,$(PNR_OUT)/$1/eq/$u,$(PNR_OUT)/$1/syn/$u/net.v,$(PNR_OUT)/$1/syn/$u); fi ) & )
+
+.PHONY: $(addprefix pnr-eq-,$(PNR_BLOCKS)) $(addprefix pnr-units-eq-,$(PNR_BLOCKS))
+$(addprefix pnr-eq-,$(PNR_BLOCKS)): pnr-eq-%:
+	@mkdir -p $(PNR_OUT)/$*/eq
+	@printf '%s\n' $(if $($*_UNITS),$($*_UNITS) layout,rtl) > $(PNR_OUT)/$*/eq/proofs.txt
+	@$(if $($*_UNITS),$(call eq_units,$*) ( $(call eq_layout,$*) ) & wait, \
+	  $(call eq_run,$*,$(PNR_OUT)/$*/eq/rtl,$(call pnr_results,$*)/6_final.v,$(PNR_OUT)/$*/syn,$(pnr_eq_job)))
+
+$(addprefix pnr-units-eq-,$(PNR_BLOCKS)): pnr-units-eq-%:
+	@mkdir -p $(PNR_OUT)/$*/eq
+	@$(if $($*_UNITS),$(call eq_units,$*) wait; \
+	  for u in $($*_UNITS); do [ -f $(PNR_OUT)/$*/eq/$$u/passed ] || exit 1; done,echo "pnr $*: no units"; exit 1)
 
 # ---------------------------------------------------------------------------
 # Routed netlist from X in the simulator: reset, then every control output known
@@ -159,7 +237,7 @@ SYN_CELL_MODELS := $(wildcard $(SYN_PLATFORM)/verilog/stdcell/*RVT*.v) \
   $(SYN_PLATFORM)/verilog/stdcell/empty.v
 dv_pe_PNR_TB := dv/tests/gate/dv_pe_gate_tb.sv
 dv_pnr_tile_PNR_TB := dv/tests/gate/dv_pnr_tile_gate_tb.sv
-dv_pnr_tile_PNR_MODELS := $(SYN_PLATFORM)/verilog/fakeram7_256x256.v
+dv_pnr_tile_PNR_MODELS := dv/tests/gate/fakeram7_256x256.sv
 pnr_xsim_log = $(PNR_OUT)/$1/xsim/sim.log
 
 .PHONY: $(addprefix pnr-xsim-,$(PNR_BLOCKS))
@@ -171,3 +249,43 @@ $(addprefix pnr-xsim-,$(PNR_BLOCKS)): pnr-xsim-%:
 	    > $(call pnr_xsim_log,$*) 2>&1 && grep -q '^PASS' $(call pnr_xsim_log,$*); \
 	then echo "xsim $*: control outputs known after reset from X"; \
 	else echo "xsim $*: FAILED, see $(call pnr_xsim_log,$*)"; tail -20 $(call pnr_xsim_log,$*); exit 1; fi
+
+# ---------------------------------------------------------------------------
+# Netlist tests: the reduced training top, synthesized, under the cocotb tests
+# of dv/tests/gate with the platform's cell models and no timing checks. The
+# netlist has about a million cells, and the simulator needs some 10 GB for it.
+
+GATE_OUT := $(SYN_OUT)/gate
+GATE_NET := $(GATE_OUT)/syn/net.v
+GATE_PARAMS := TRAINING=1 ROWS=4 COLS=2 BANKS=4 BANK_WORDS=256
+GATE_ENV := NPU_TRAINING=1 NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=4 NPU_BANK_WORDS=256
+
+# The SRAM model of dv/tests/gate replaces the platform's, whose writes OR
+# into the old word
+define gate_test
+$1_KIND := cocotb
+$1_TOP := dv_npu_top
+$1_FILES = $(GATE_NET) $(SYN_CELL_MODELS) dv/tests/gate/fakeram7_256x256.sv
+$1_MODULE := test_gate_top
+$1_DIR := dv/tests/gate
+$1_TESTCASE := \.$2$$$$
+$1_ENV := $(GATE_ENV)
+$1_PLUSARGS := -nospecify $3
+$1_SEED := $4
+$1_TIMEOUT := 5400
+endef
+$(eval $(call gate_test,gate_top,gemm_vec_quant,,201))
+$(eval $(call gate_test,gate_reset,reset_from_x,+sram_x,202))
+
+.PHONY: gate-synth gate-test gate-reset
+
+gate-synth: $(GATE_NET)
+
+$(GATE_NET): $(wildcard rtl/*/*.sv rtl/*/*.f syn/*.sdc)
+	@$(call syn_run,dv_npu_top,$(GATE_OUT)/syn,$(GATE_PARAMS),$(call syn_lists,dv_npu_top),$(call syn_sdc,dv_npu_top))
+
+gate-test: gate-synth
+	@$(call sim_test,gate_top)
+
+gate-reset: gate-synth
+	@$(call sim_test,gate_reset)

@@ -1,7 +1,7 @@
 # Block synthesis with gatesyn
 
 # Parse key=value words
-array set opt {params {} libs {} threads 4 stages 0 keep {} ref 0}
+array set opt {params {} libs {} threads 4 stages 0 keep {} boxes {} ref 0}
 foreach word $argv {
     set cut [string first = $word]
     if {$cut < 1} {
@@ -61,6 +61,9 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set rtl_args [list -top $opt(top)]
 foreach param [split_commas $opt(params)] {
     lappend rtl_args -parameter $param
+}
+foreach box [split_commas $opt(boxes)] {
+    lappend rtl_args -blackbox $box
 }
 read_rtl {*}$rtl_args {*}$sources
 

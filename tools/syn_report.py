@@ -108,9 +108,30 @@ def summary(folders):
         print(summary_line(parse_block(Path(folder))))
 
 
+def proofs(folder):
+    """Names of the equivalence proofs of one block, and those that passed."""
+    listing = folder / "eq" / "proofs.txt"
+    names = read(listing).split()
+    if not names:
+        raise ReportError(f"no proof named in {listing}")
+    return names, [name for name in names if (folder / "eq" / name / "passed").is_file()]
+
+
+PNR_KEYS = (
+    "cells", "area", "ports", "port_delay_misses", "unrouted_nets", "drc_count",
+    "wc_setup", "wc_hold", "bc_setup", "bc_hold",
+)
+PNR_COLUMNS = (
+    ("Block", 12), ("Cells", 8), ("Area um2", 10), ("WC setup", 9), ("WC hold", 8),
+    ("BC setup", 9), ("BC hold", 8), ("Unrouted", 8), ("DRC", 5), ("Min/max delays", 14),
+    ("Equivalence", 18), ("From X", 9), ("Result", 7),
+)
+
+
 def pnr(folders):
-    """One line per laid-out block from the sign-off report."""
-    failed = False
+    """One table row per laid-out block from the sign-off report; fails on any miss."""
+    rows = []
+    misses = []
     for folder in folders:
         folder = Path(folder)
         path = folder / "flow" / "signoff.json"
@@ -118,29 +139,43 @@ def pnr(folders):
             figures = json.loads(read(path))
         except json.JSONDecodeError as error:
             raise ReportError(f"unparsed {path}: {error}") from error
-        for key in ("unrouted_nets", "drc_count", "wc_setup", "wc_hold", "bc_setup", "bc_hold"):
-            if key not in figures:
-                raise ReportError(f"no {key} in {path}")
-        proved = (folder / "eq" / "passed").is_file()
+        for key in PNR_KEYS:
+            if not isinstance(figures.get(key), (int, float)):
+                raise ReportError(f"no figure {key} in {path}")
+        names, passed = proofs(folder)
         xsim_log = folder / "xsim" / "sim.log"
         known = xsim_log.is_file() and re.search(r"^PASS", xsim_log.read_text(), re.MULTILINE)
-        met = (
-            proved
-            and known
-            and figures["unrouted_nets"] == 0
-            and figures["drc_count"] == 0
-            and min(figures[k] for k in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")) >= 0
+        slacks = [figures[key] for key in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")]
+        block_misses = [
+            text
+            for text, missed in (
+                ("negative slack", min(slacks) < 0),
+                ("unrouted nets", figures["unrouted_nets"] != 0),
+                ("router DRC violations", figures["drc_count"] != 0),
+                ("ports without a minimum or maximum delay", figures["port_delay_misses"] != 0),
+                ("equivalence not proved: " + " ".join(sorted(set(names) - set(passed))), len(passed) < len(names)),
+                ("control outputs unknown from X", not known),
+            )
+            if missed
+        ]
+        misses += [f"{folder.name}: {text}" for text in block_misses]
+        rows.append(
+            (
+                folder.name, str(figures["cells"]), f"{figures['area']:.1f}",
+                *(f"{value:+.1f}" for value in slacks),
+                str(figures["unrouted_nets"]), str(figures["drc_count"]),
+                f"all {figures['ports']}" if not figures["port_delay_misses"] else f"{figures['port_delay_misses']} missing",
+                f"proved {len(passed)}/{len(names)}", "known" if known else "NOT KNOWN",
+                "met" if not block_misses else "MISSED",
+            )
         )
-        failed |= not met
-        print(
-            f"pnr {folder.name:<12} instances {figures['instances']:>7}  "
-            f"unrouted {figures['unrouted_nets']}  DRC {figures['drc_count']}  "
-            f"WC setup {figures['wc_setup']:.1f} hold {figures['wc_hold']:.1f}  "
-            f"BC setup {figures['bc_setup']:.1f} hold {figures['bc_hold']:.1f} ps  "
-            f"eqcheck {'equivalent' if proved else 'NOT PROVED'}  "
-            f"from X {'known' if known else 'NOT KNOWN'}  {'met' if met else 'NOT MET'}"
-        )
-    if failed:
+    print("  ".join(f"{title:<{width}}" for title, width in PNR_COLUMNS))
+    for row in rows:
+        print("  ".join(f"{cell:<{width}}" for cell, (_, width) in zip(row, PNR_COLUMNS)))
+    print("Slacks in ps at 2.5 ns; WC is the slow corner, BC the fast one; min/max delays counts the ports that have both")
+    if misses:
+        for miss in misses:
+            print(f"pnr MISSED {miss}")
         raise ReportError("a laid-out block misses its sign-off figures")
 
 
