@@ -45,10 +45,92 @@ foreach line [split [read $channel] \n] {
 }
 close $channel
 
+# Count logic cells and their area, without taps, fillers and decaps
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL ENDCAP}
+      || [string match {TAPCELL*} [$master getName]]
+      || [string match {FILLER*} [$master getName]]
+      || [string match {DECAP*} [$master getName]]} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+# Count ports that lack a minimum or a maximum delay. write_sdc gives one
+# line per port and kind, without -min and -max where both are equal.
+set sdc_copy [file join [pwd] signoff.sdc]
+write_sdc $sdc_copy
+set channel [open $sdc_copy r]
+set delays [dict create]
+foreach line [split [read $channel] \n] {
+  if {![regexp {^set_(input|output)_delay\s} $line -> kind]} {
+    continue
+  }
+  set bounds {}
+  if {![regexp {\s-min\s} $line] && ![regexp {\s-max\s} $line]} {
+    set bounds {min max}
+  }
+  if {[regexp {\s-min\s} $line]} {
+    lappend bounds min
+  }
+  if {[regexp {\s-max\s} $line]} {
+    lappend bounds max
+  }
+  if {![regexp {\[get_ports \{([^\}]+)\}\]} $line -> names]
+      && ![regexp {\[get_ports ([^\s\]\{]+)\]} $line -> names]} {
+    error "unparsed delay line in $sdc_copy: $line"
+  }
+  foreach name $names {
+    foreach bound $bounds {
+      dict set delays $kind,$name,$bound 1
+    }
+  }
+}
+close $channel
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set ports 0
+set port_misses 0
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set name [$bterm getName]
+  if {$name in $clock_ports} {
+    continue
+  }
+  set kind [expr {[$bterm getIoType] eq "INPUT" ? "input" : "output"}]
+  incr ports
+  foreach bound {min max} {
+    if {![dict exists $delays $kind,$name,$bound]} {
+      incr port_misses
+      puts "no $bound $kind delay: $name"
+    }
+  }
+}
+
 # Slacks by corner
 set figures [dict create \
   design $::env(DESIGN_NAME) \
   instances [llength [$block getInsts]] \
+  cells $cells \
+  macros $macros \
+  area [format %.1f $area] \
+  ports $ports \
+  port_delay_misses $port_misses \
   unrouted_nets $unrouted \
   drc_count $drc \
   wc_setup [worst_slack -max -corner WC] \

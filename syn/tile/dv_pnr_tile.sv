@@ -12,6 +12,9 @@ module dv_pnr_tile
   import dv_pkg::dv_eng_done_t;
   import dv_pkg::dv_spm_req_t;
   import dv_pkg::dv_spm_rsp_t;
+  import dv_pkg::dv_axi_ax_t;
+  import dv_pkg::dv_axi_w_t;
+  import dv_pkg::dv_axi_b_t;
 #(
     parameter int unsigned ROWS       = 4,
     parameter int unsigned COLS       = 2,
@@ -34,7 +37,18 @@ module dv_pnr_tile
     input  logic         dma_spm_wr_valid,
     output logic         spm_dma_wr_ready,
     input  dv_spm_req_t  dma_spm_wr_req,
-    output dv_spm_rsp_t  spm_dma_wr_rsp
+    output dv_spm_rsp_t  spm_dma_wr_rsp,
+    // Result stores leave the tile, so no array input is left undriven
+    output logic         array_mux_aw_valid,
+    input  logic         mux_array_aw_ready,
+    output dv_axi_ax_t   array_mux_aw,
+    output logic         array_mux_w_valid,
+    input  logic         mux_array_w_ready,
+    output dv_axi_w_t    array_mux_w,
+    input  logic         mux_array_b_valid,
+    output logic         array_mux_b_ready,
+    input  dv_axi_b_t    mux_array_b,
+    output logic         array_regs_step
 );
 
   logic        [     ROWS-1:0] array_spm_a_valid;
@@ -84,7 +98,17 @@ module dv_pnr_tile
       .array_spm_drain_valid (array_spm_drain_valid),
       .spm_array_drain_ready (spm_port_ready[SPM_PORT_DRAIN]),
       .array_spm_drain_req   (array_spm_drain_req),
-      .spm_array_drain_rsp   (spm_port_rsp[SPM_PORT_DRAIN])
+      .spm_array_drain_rsp   (spm_port_rsp[SPM_PORT_DRAIN]),
+      .array_mux_aw_valid    (array_mux_aw_valid),
+      .mux_array_aw_ready    (mux_array_aw_ready),
+      .array_mux_aw          (array_mux_aw),
+      .array_mux_w_valid     (array_mux_w_valid),
+      .mux_array_w_ready     (mux_array_w_ready),
+      .array_mux_w           (array_mux_w),
+      .mux_array_b_valid     (mux_array_b_valid),
+      .array_mux_b_ready     (array_mux_b_ready),
+      .mux_array_b           (mux_array_b),
+      .array_regs_step       (array_regs_step)
   );
 
   // Scratchpad

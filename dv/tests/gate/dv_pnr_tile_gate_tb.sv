@@ -32,7 +32,20 @@ module dv_pnr_tile_gate_tb;
   /* verilator lint_off UNUSEDSIGNAL */
   dv_spm_rsp_t                            spm_dma_wr_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [                     7:0] control;
+  logic                                   array_mux_aw_valid;
+  logic                                   mux_array_aw_ready;
+  logic                                   array_mux_w_valid;
+  logic                                   mux_array_w_ready;
+  logic                                   mux_array_b_valid;
+  logic                                   array_mux_b_ready;
+  logic        [   $bits(dv_axi_b_t)-1:0] mux_array_b;
+  logic                                   array_regs_step;
+  // Data outputs may stay unknown while no command has run
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  $bits(dv_axi_ax_t)-1:0] array_mux_aw;
+  logic        [   $bits(dv_axi_w_t)-1:0] array_mux_w;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [                    10:0] control;
   int                                     errors;
 
   dv_pnr_tile dut (
@@ -52,7 +65,17 @@ module dv_pnr_tile_gate_tb;
       .dma_spm_wr_valid    (dma_spm_wr_valid),
       .spm_dma_wr_ready    (spm_dma_wr_ready),
       .dma_spm_wr_req      (dma_spm_wr_req),
-      .spm_dma_wr_rsp      (spm_dma_wr_rsp)
+      .spm_dma_wr_rsp      (spm_dma_wr_rsp),
+      .array_mux_aw_valid  (array_mux_aw_valid),
+      .mux_array_aw_ready  (mux_array_aw_ready),
+      .array_mux_aw        (array_mux_aw),
+      .array_mux_w_valid   (array_mux_w_valid),
+      .mux_array_w_ready   (mux_array_w_ready),
+      .array_mux_w         (array_mux_w),
+      .mux_array_b_valid   (mux_array_b_valid),
+      .array_mux_b_ready   (array_mux_b_ready),
+      .mux_array_b         (mux_array_b),
+      .array_regs_step     (array_regs_step)
   );
 
   assign control = {
@@ -62,7 +85,11 @@ module dv_pnr_tile_gate_tb;
     spm_dma_rd_ready,
     spm_dma_rd_rsp.rvalid,
     spm_dma_wr_ready,
-    spm_dma_wr_rsp.wdone
+    spm_dma_wr_rsp.wdone,
+    array_mux_aw_valid,
+    array_mux_w_valid,
+    array_mux_b_ready,
+    array_regs_step
   };
 
   // Clock
@@ -82,12 +109,19 @@ module dv_pnr_tile_gate_tb;
     dma_spm_rd_req = 'x;
     dma_spm_wr_valid = 1'bx;
     dma_spm_wr_req = 'x;
+    mux_array_aw_ready = 1'bx;
+    mux_array_w_ready = 1'bx;
+    mux_array_b_valid = 1'bx;
+    mux_array_b = 'x;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5;
     cmd_array_cmd_valid = 1'b0;
     cmd_array_abort = 1'b0;
     dma_spm_rd_valid = 1'b0;
     dma_spm_wr_valid = 1'b0;
+    mux_array_aw_ready = 1'b0;
+    mux_array_w_ready = 1'b0;
+    mux_array_b_valid = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin
