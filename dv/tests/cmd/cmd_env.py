@@ -6,6 +6,7 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
@@ -433,6 +434,9 @@ class Harness:
         self.decoded = []
 
     async def start(self):
+        # Clock low before the first evaluation, else a random start state can give some modules a
+        # rising edge at time 0 that others do not see; a plain write lands after that evaluation
+        self.dut.clk.value = Immediate(0)
         # Give reset an edge first, since a random initial state may already hold it low
         self.dut.rst_n.value = 1
         await Timer(1, unit="ns")
