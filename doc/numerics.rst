@@ -222,30 +222,6 @@ Buffer first written by the tile after    end of ``t + 6`` for that tile's first
 next                                      step
 ========================================= ========================================
 
-The PE takes five stages from its operand registers to the accumulator,
-and a merge then takes two cycles. A step presented in cycle ``t`` is in
-the registers of stage ``n`` at the end of cycle ``t + n``.
-
-=========== ===================================================================
-Stage       What it does
-=========== ===================================================================
-0           Registers the step's markers, formats and operands; B also goes to
-            the PE below
-1           Decodes the elements, routes significands to the sub-multipliers,
-            finds the step's largest product exponent and adds the two scales
-2           Multiplies in the sixteen 4x4 sub-multipliers (2x2 halves for E2M1)
-3           Takes the block maximum, aligns every product to the window with
-            the shared shifters and sums them in two fan-in-4 levels
-4           Sums the last fan-in-4 level with the block's earlier steps and
-            propagates the carries
-5           Normalizes the block value. The operand of the block's merge, the
-            phase it merges into or +0, is registered here too, with the
-            result of the merge before it taken as it is written.
-Merge 1     Compares the exponents, shifts the smaller operand, adds and
-            subtracts
-Merge 2     Finds the leading one, rounds or normalizes and writes the phase
-=========== ===================================================================
-
 The two buffers alternate from tile to tile. Until the first done pulse
 after reset the phase outputs carry no result. ``pe_array_phase0`` and ``pe_array_phase1`` always show the
 buffer of the most recently finished tile. A result can therefore be read
@@ -258,10 +234,8 @@ step is presented, and only after the earlier result in that buffer has
 been read. A read in the same cycle as the reload sees the earlier result.
 
 The drain adds the phases with ``dv_pe_fadd``, which rounds as a merge does.
-Its result appears three cycles after its operands, and it accepts a new
-pair every cycle. It registers the operands as they arrive, unpacked and
-with their exponents compared, so that its first add cycle starts at the
-alignment shifters.
+Its result appears two cycles after its operands, and it accepts a new pair
+every cycle.
 
 ========================== === ===== ========================================
 Port                       Dir Width Description
@@ -269,6 +243,6 @@ Port                       Dir Width Description
 ``drain_fadd_valid``       in  1     Operands valid
 ``drain_fadd_a``           in  32    FP32 operand (phase 0)
 ``drain_fadd_b``           in  32    FP32 operand (phase 1)
-``fadd_drain_valid``       out 1     Sum valid three cycles after operands
+``fadd_drain_valid``       out 1     Sum valid, two cycles after the operands
 ``fadd_drain_sum``         out 32    Rounded FP32 sum
 ========================== === ===== ========================================

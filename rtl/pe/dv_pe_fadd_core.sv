@@ -163,7 +163,7 @@ module dv_pe_fadd_core
   always_comb begin
     a_sum = SUM_W'(a_ext) + SUM_W'(b_shifted);
     a_diff = SUM_W'(a_ext) - SUM_W'(b_shifted) - SUM_W'(b_shifted_lost);
-    a_diff_reversed = SUM_W'(b_ext) - SUM_W'(a_ext);
+    a_diff_reversed = SUM_W'(b_shifted) - SUM_W'(a_ext);
     a_far_diff = SUM_W'(a_ext) - SUM_W'(|b_ext);
     b_sum = SUM_W'(b_ext) + SUM_W'(a_shifted);
     b_diff = SUM_W'(b_ext) - SUM_W'(a_shifted) - SUM_W'(a_shifted_lost);
@@ -171,11 +171,9 @@ module dv_pe_fadd_core
   end
 
   // Take the results of the actual order. A difference from the larger
-  // exponent can only be negative if both exponents are equal, because an
-  // operand with the larger of two unequal exponents is normalized. That
-  // needs a larger, and then b is not shifted, so the reversed difference
-  // takes b unshifted and stays out of the shifter's path. Stage 2 takes it
-  // when the difference is negative.
+  // exponent can only be negative if that operand is not normalized, which
+  // needs exponent 1 and so only happens with a larger; stage 2 then takes
+  // the reversed difference.
   always_comb begin
     if (fadd_in_align.a_larger) begin
       if (fadd_in_align.b_far) begin
