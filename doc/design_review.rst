@@ -94,8 +94,11 @@ regression today.
      - High
      - Panel tile walk, and utilization counted from the first operand read
        request to the last store's B response.
-     - ``top_perf``
-     - Runs, 91.7%
+     - ``top_perf`` (first panel grown as operands arrive) and
+       ``top_perf_tiled`` (equal 64x64 tiles)
+     - Runs; ``top_perf`` gave 91.7% before the DMA write windows and is
+       not yet measured again, ``top_perf_tiled`` has no figure yet (both
+       known issues)
    * - 9
      - A same-cycle grant across 36 ports and 32 banks takes about 2.7 ns,
        over the 2.5 ns period.
@@ -104,15 +107,17 @@ regression today.
        register requests and drive the macros from flops, and the
        read-return mux is registered.
      - ``make synth-dv_spm``
-     - Run by hand
+     - Runs outside CI; not rerun since the DMA write windows were added
    * - 10
      - Transposed BF16 needs four words per lane per cycle on one-word
        ports, which gives a quarter of the BF16 rate.
      - Medium
-     - A shared transpose stage reads four words per cycle for all A lanes
-       and four for all B lanes.
-     - Transposed BF16 GEMM test
-     - Not built
+     - Each side has a transpose stage that reads four stored rows per
+       cycle, spread over every lane port of that side, and builds one
+       K-step for all lanes per cycle.
+     - ``array_transpose``, ``array_transpose_rate`` (100% busy transposed
+       and untransposed), ``top_transpose``, ``top_transpose_rate``
+     - Runs
    * - 11
      - Depthwise convolution reads a new pixel word per tap per row and is
        bound by scratchpad reads at about one tap per PE per cycle.
@@ -136,7 +141,7 @@ regression today.
      - Fixed order DMA, array, VQ, with at most one decrement per semaphore
        per cycle.
      - ``make formal`` (semaphore proof), semaphore checker in every command processor test
-     - Runs; proof outside CI
+     - Runs
    * - 14
      - Scratchpad writes had no completion response. A DMA load's last
        word could still wait in a busy bank's queue when the load signalled
@@ -173,8 +178,9 @@ regression today.
      - High
      - Such a GEMM retires only after every B response, and SLVERR or
        DECERR on those writes aborts the job.
-     - ``array_out_mem``, ``top_out_mem`` (GEMM). CONV has no ``out=mem`` yet
-     - Runs for GEMM
+     - ``array_out_mem``, ``top_out_mem`` (GEMM), ``array_conv_out_mem``,
+       ``top_conv_out_mem``, ``top_conv_store_error`` (CONV and DWCONV)
+     - Runs
    * - 18
      - A DMA load with two rows whose destination rows overlap gives a
        result that depends on which row's read data returns first.
@@ -183,3 +189,60 @@ regression today.
        illegal.
      - ``cmd_dma_overlap``, model self-test
      - Runs
+   * - 19
+     - ``RING_BASE`` or ``HEAD`` written in the last cycle of the stopped
+       state was missed by the fetcher's copy, so the first fetch after
+       ``ENABLE`` used the old base or head.
+     - High
+     - The fetcher holds one cycle past its flush and takes both copies in
+       that cycle.
+     - ``cmd_ring_base_restart``, ``cmd_head_restart``
+     - Runs
+   * - 20
+     - CONV and DWCONV reads and results were not checked against the
+       scratchpad size, so a descriptor past the end wrapped instead of
+       being refused.
+     - Medium
+     - The decoder finds the highest input row and column read, with stride
+       gaps and padding, and checks every range. The footprint is now the
+       bounding range on each side instead of the whole scratchpad.
+     - ``cmd_conv_bounds``, ``cmd_conv_bounds_random``,
+       ``cmd_conv_footprint``, ``top_overlap_inference``,
+       ``top_overlap_conflicts``
+     - Runs
+   * - 21
+     - A BF16 CONV summed only the first four channels of each 32-channel
+       block of a tap, and a BF16 DWCONV gave zero.
+     - High
+     - A BF16 tap runs as eight groups of four channels, and a BF16
+       depthwise block is read at its channel offset.
+     - ``array_conv_bf16``, ``array_dwconv_bf16``, ``top_bf16_conv``
+     - Runs
+   * - 22
+     - DMA loads stalled behind one busy bank while operand lanes streamed
+       (0.55 beats per cycle), and four descriptors in flight per queue
+       limited streams of 4 KiB loads.
+     - Medium
+     - DMA write ports issue through an eight-entry window to any free
+       bank, and each queue keeps eight descriptors in flight.
+     - ``top_dma_under_gemm`` (1.000 beats per cycle), ``top_dma_stream``
+       (0.992 beats per cycle)
+     - Runs; the array-busy check of ``top_dma_under_gemm`` is a known issue
+   * - 23
+     - With two entries, the DMA write window counted one write completion
+       twice, so a semaphore could be signalled before every write was
+       committed.
+     - High
+     - Completions are counted per tag in request order, at most three a
+       cycle, and never before the bank commits the write.
+     - ``make formal`` (window proofs, bounded at depth 12),
+       ``dv_spm_window_checker`` in every scratchpad test
+     - Runs
+   * - 24
+     - An array descriptor behind a disjoint one that stores to system
+       memory starts only after that one's last B response, so the array
+       idles for the write latency.
+     - Medium
+     - None yet.
+     - ``top_overlap_store_latency``
+     - Fails, listed as a known issue

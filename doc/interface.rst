@@ -251,6 +251,14 @@ idle, and sets ``STOPPED``. Setting ``ENABLE`` again before ``STOPPED`` is
 is set by a ring halt (see below), which also clears ``ENABLE``; setting
 ``ENABLE`` again clears ``HALTED``.
 
+The first ring fetch (AR valid) comes 3 cycles after ``STATUS.STOPPED``
+falls. A write to ``RING_BASE`` or ``HEAD`` that is accepted, even in
+the last cycle in which ``STOPPED`` reads 1, is used by every fetch that
+follows. Each descriptor is checked in a decode pipeline that takes one
+descriptor per cycle, so a descriptor whose queue is empty and whose
+engine is ready is issued to that engine 11 cycles after the R beat that
+carries it, at the earliest.
+
 Ring and descriptors
 --------------------
 
@@ -556,12 +564,11 @@ between them, the outcome is undefined.
 
 The ranges of each descriptor are these. A DMA descriptor reads its source
 and writes its destination, each from its first byte to its last (see
-`DMA.LD3D and DMA.ST3D`_). The ranges of GEMM, VEC and QUANT are given
-with their legality rules in `Array`_ and `Vector unit and quantizer`_.
-A CONV or DWCONV claims the whole scratchpad on both sides and, with
-``out_kind`` 1, the whole of system memory on the write side, so it never
-overlaps another descriptor of its queue. At most four descriptors of a
-queue are in flight at a time.
+`DMA.LD3D and DMA.ST3D`_). The ranges of GEMM, CONV, DWCONV, VEC and QUANT are
+given with their legality rules in `Array`_ and `Vector unit and
+quantizer`_. At most eight descriptors of a queue are in flight at a time, which is enough
+for a stream of 4 KiB DMA loads to cover 400 cycles of read latency (see
+`Rates`_).
 
 SIGNAL and the completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
