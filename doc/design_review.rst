@@ -96,9 +96,8 @@ regression today.
        request to the last store's B response.
      - ``top_perf`` (first panel grown as operands arrive) and
        ``top_perf_tiled`` (equal 64x64 tiles)
-     - Runs; ``top_perf`` gave 91.7% before the DMA write windows and is
-       not yet measured again, ``top_perf_tiled`` has no figure yet (both
-       known issues)
+     - Runs; ``top_perf`` 93.6%, ``top_perf_tiled`` has no figure yet (a
+       known issue)
    * - 9
      - A same-cycle grant across 36 ports and 32 banks takes about 2.7 ns,
        over the 2.5 ns period.
