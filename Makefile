@@ -190,7 +190,8 @@ coverage:
 	exit $$status
 
 coverage-run: $(addprefix test-run-,$(COVERAGE_TESTS))
-	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(COVERAGE_TESTS)
+	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) \
+	  --registered "$(TESTS)" $(COVERAGE_TESTS)
 
 # ---------------------------------------------------------------------------
 # Formal proofs

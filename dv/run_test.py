@@ -203,7 +203,8 @@ def command_summary(args):
             print(f"  {status:<5} {name} ({reason})")
 
     # Flag list entries that name no registered test
-    for name in sorted(set(known) - set(args.tests)):
+    registered = set(args.registered.split()) if args.registered else set(args.tests)
+    for name in sorted(set(known) - registered):
         failed += 1
         print(f"  ERROR {name} is in {args.known} but is not a registered test")
 
@@ -235,6 +236,7 @@ def main():
     summary = commands.add_parser("summary", help="summarize written results")
     summary.add_argument("--out", required=True)
     summary.add_argument("--known", default="")
+    summary.add_argument("--registered", default="", help="every registered test, when only some ran")
     summary.add_argument("tests", nargs="*")
     summary.set_defaults(handler=command_summary)
 
