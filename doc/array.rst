@@ -387,10 +387,10 @@ never drops ready, on a GEMM of
 Format pair                    K      K-steps     Busy cycles  MACs per
                                       per tile    of the array cycle [#]_
 ============================== ====== =========== ============ ==========
-MXINT8 x MXINT8                512    128         100%         466
-E4M3 x E4M3                    1,024  64          100%         1,702
-E4M3 x E2M3                    1,024  64          100%         1,702
-E2M1 x E2M1                    2,048  64          100%         3,404
+MXINT8 x MXINT8                512    128         100%         465
+E4M3 x E4M3                    1,024  64          100%         1,697
+E4M3 x E2M3                    1,024  64          100%         1,697
+E2M1 x E2M1                    2,048  64          100%         3,393
 E4M3 x E5M2, ready dropped on  1,024  64          99.6%        1,633
 20% of cycles, reads 6 to 8
 cycles

@@ -222,6 +222,41 @@ Buffer first written by the tile after    end of ``t + 6`` for that tile's first
 next                                      step
 ========================================= ========================================
 
+The PE takes five stages from its operand registers to the block value,
+and a merge then takes two cycles. A step presented in cycle ``t`` is held
+in the registers of stage ``n`` at the end of cycle ``t + n``.
+
+=========== ================================================= ====================================
+Stage       What it holds                                     Registers
+=========== ================================================= ====================================
+0           The step's markers, formats and operands. B also  ``ctl_s0``, ``mode_s0``,
+            goes on to the PE below.                          ``sel_a_s0``, ``sel_b_s0``,
+                                                              ``a_s0``, ``pe_array_b_s0``
+1           Decoded elements, significand digits routed to    ``dec_mul_*_s1``
+            the sub-multipliers, the step's largest product
+            exponent and the sum of the two scales
+2           Products of the sixteen 4x4 sub-multipliers       ``mul_tree_*_s2``, ``product_s2``,
+            (2x2 halves for E2M1)                             ``cmax_s2``
+3           Products aligned to the block maximum and summed  ``sum_s3``, ``carry_s3``,
+            in two fan-in-4 levels                            ``neg_count_s3``, ``emax_s3``
+4           The step's sum after the last fan-in-4 level,     ``block_s4``, ``spec_s4``,
+            added to the block's earlier steps                ``emax_s4``, ``sigma_s4``
+5           The normalized block value, and the operand of    ``tree_acc_block_s5``,
+            the block's merge, unpacked                       ``merge_operand_s5``
+Merge 1     Exponent compare, aligned operands added and      ``u_fadd.magnitude_main_s1``,
+            subtracted                                        ``u_fadd.exp_s1``, ``u_fadd.lost_s1``
+Merge 2     Leading one found, sum rounded or normalized      ``acc_phase``
+            and written to its phase
+=========== ================================================= ====================================
+
+The operand of a merge is registered with the block value, so the adder's
+first cycle starts from registers and holds no phase select. It is the
+value that its phase register will hold in the merge cycle, or +0 when the
+tile starts from zero. The result of the merge before it is taken as it is
+written, and so are a phase 1 clear and a reload in that cycle, in the
+order the phase registers take them. The adder gives its result unpacked
+for this as well, so that no unpack follows the result select.
+
 The two buffers alternate from tile to tile. Until the first done pulse
 after reset the phase outputs carry no result. ``pe_array_phase0`` and ``pe_array_phase1`` always show the
 buffer of the most recently finished tile. A result can therefore be read
@@ -234,8 +269,9 @@ step is presented, and only after the earlier result in that buffer has
 been read. A read in the same cycle as the reload sees the earlier result.
 
 The drain adds the phases with ``dv_pe_fadd``, which rounds as a merge does.
-Its result appears two cycles after its operands, and it accepts a new pair
-every cycle.
+Its result appears three cycles after its operands, and it accepts a new
+pair every cycle. It registers the operands unpacked, with their exponents
+compared, so that its first add cycle starts at the alignment shifters.
 
 ========================== === ===== ========================================
 Port                       Dir Width Description
@@ -243,6 +279,6 @@ Port                       Dir Width Description
 ``drain_fadd_valid``       in  1     Operands valid
 ``drain_fadd_a``           in  32    FP32 operand (phase 0)
 ``drain_fadd_b``           in  32    FP32 operand (phase 1)
-``fadd_drain_valid``       out 1     Sum valid, two cycles after the operands
+``fadd_drain_valid``       out 1     Sum valid, three cycles after operands
 ``fadd_drain_sum``         out 32    Rounded FP32 sum
 ========================== === ===== ========================================

@@ -22,24 +22,25 @@ module dv_pe_acc
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned PHASES = 2;
 
-  logic          [BUFFERS-1:0][PHASES-1:0][31:0] acc_phase;
-  logic                                          phase_next;
-  logic                                          drain_buffer;
-  logic                                          tile_done;
+  logic       [BUFFERS-1:0][PHASES-1:0][31:0] acc_phase;
+  logic                                       phase_next;
+  logic                                       drain_buffer;
+  logic                                       tile_done;
 
-  logic                                          merge_phase;
-  logic                                          phase_after;
-  logic                                          entry_phase;
-  logic          [BUFFERS-1:0][PHASES-1:0]       entry_select;
-  logic          [BUFFERS-1:0][PHASES-1:0]       merge_select_s5;
-  logic                                          merge_zero_s5;
-  logic          [       31:0]                   merge_operand;
-  dv_pe_falign_t                                 merge_align;
-  logic                                          merge_buffer_a1;
-  logic                                          merge_phase_a1;
-  logic                                          merge_tile_last_a1;
-  logic                                          result_valid;
-  logic          [       31:0]                   result;
+  logic                                       merge_phase;
+  logic                                       phase_after;
+  logic                                       entry_phase;
+  logic       [BUFFERS-1:0][PHASES-1:0]       entry_select;
+  logic                                       operand_from_result;
+  logic       [       31:0]                   operand_held;
+  dv_pe_fop_t                                 operand_next;
+  dv_pe_fop_t                                 merge_operand_s5;
+  logic                                       merge_buffer_a1;
+  logic                                       merge_phase_a1;
+  logic                                       merge_tile_last_a1;
+  logic                                       result_valid;
+  logic       [       31:0]                   result;
+  dv_pe_fop_t                                 result_op;
 
   // Block b of a tile merges into phase b mod 2; the tile's first block
   // starts phase 0 from +0 unless the tile reloads it
@@ -56,32 +57,45 @@ module dv_pe_acc
     end
   end
 
-  // Decode the operand select a cycle early, as the block enters stage 5;
-  // no select gives +0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_select_s5 <= '0;
-      merge_zero_s5   <= 1'b1;
-    end else if (tree_acc_ctl_s4.valid) begin
-      merge_select_s5 <= entry_select;
-      merge_zero_s5   <= !(|entry_select);
-    end
-  end
-
-  // Select the operand, and align every candidate with the block before the
-  // select, so that the exponent compare starts at the phase registers
+  // Register the operand of the next merge, unpacked, as the block enters
+  // stage 5. It is the value that the selected phase register will hold in
+  // the merge cycle, or +0 without a select, so this cycle's writes to that
+  // phase are taken in the same order as the phase registers take them. The
+  // merge result bypasses its phase register, which leaves only the exponent
+  // compare and the shifters ahead of the adders in the first merge cycle.
   always_comb begin
-    merge_operand = FP32_POS_ZERO;
-    merge_align = merge_zero_s5 ?
-        fadd_align(fp32_unpack(FP32_POS_ZERO).exp, tree_acc_block_s5.exp) : '0;
+    operand_from_result = 1'b0;
+    operand_held = FP32_POS_ZERO;
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        merge_operand = merge_operand
-                      | ({32{merge_select_s5[buffer][phase]}} & acc_phase[buffer][phase]);
-        merge_align = merge_align |
-            ({$bits(dv_pe_falign_t) {merge_select_s5[buffer][phase]}} &
-             fadd_align(fp32_unpack(acc_phase[buffer][phase]).exp, tree_acc_block_s5.exp));
+        logic        result_write;
+        logic        phase_clear;
+        logic        phase_reload;
+        logic [31:0] held;
+        result_write = result_valid && (merge_buffer_a1 == buffer[0])
+            && (merge_phase_a1 == phase[0]);
+        phase_clear = tree_acc_ctl_s5.valid && tree_acc_ctl_s5.tile_first
+            && (tree_acc_ctl_s5.buffer == buffer[0]) && (phase == 1);
+        phase_reload = array_pe_reload_valid && (pe_acc_reload_buffer == buffer[0]);
+        if (phase_clear) begin
+          held = FP32_POS_ZERO;
+        end else if (phase_reload) begin
+          held = (phase == 0) ? array_pe_reload_data : FP32_POS_ZERO;
+        end else begin
+          held = acc_phase[buffer][phase];
+        end
+        if (entry_select[buffer][phase]) begin
+          operand_from_result = operand_from_result || result_write;
+          operand_held = operand_held | (result_write ? FP32_POS_ZERO : held);
+        end
       end
+    end
+    operand_next = operand_from_result ? result_op : fp32_unpack(operand_held);
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_acc_ctl_s4.valid) begin
+      merge_operand_s5 <= operand_next;
     end
   end
 
@@ -89,11 +103,12 @@ module dv_pe_acc
       .clk           (clk),
       .rst_n         (rst_n),
       .fadd_in_valid (tree_acc_ctl_s5.valid),
-      .fadd_in_a     (fp32_unpack(merge_operand)),
+      .fadd_in_a     (merge_operand_s5),
       .fadd_in_b     (tree_acc_block_s5),
-      .fadd_in_align (merge_align),
+      .fadd_in_align (fadd_align(merge_operand_s5.exp, tree_acc_block_s5.exp)),
       .fadd_out_valid(result_valid),
-      .fadd_out_sum  (result)
+      .fadd_out_sum  (result),
+      .fadd_out_op   (result_op)
   );
 
   // Merge pipeline markers

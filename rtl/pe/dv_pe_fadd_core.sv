@@ -10,7 +10,8 @@ module dv_pe_fadd_core
     input  dv_pe_fop_t           fadd_in_b,
     input  dv_pe_falign_t        fadd_in_align,
     output logic                 fadd_out_valid,
-    output logic          [31:0] fadd_out_sum
+    output logic          [31:0] fadd_out_sum,
+    output dv_pe_fop_t           fadd_out_op
 );
 
   localparam int unsigned EXT_W = PE_SIG_W + 3;
@@ -18,6 +19,7 @@ module dv_pe_fadd_core
   localparam int unsigned LZC_W = 32;
   localparam int unsigned LZC_COUNT_W = $clog2(LZC_W) + 1;
   localparam int unsigned KEPT_W = 24;
+  localparam int unsigned FRAC_W = KEPT_W - 1;
   localparam int unsigned FRAC_LSB = SUM_W - KEPT_W;
   localparam int unsigned ROUND_SHIFTS = 5;
   localparam logic signed [PE_BEXP_W-1:0] EXP_MAX = PE_BEXP_W'(255);
@@ -74,6 +76,7 @@ module dv_pe_fadd_core
   logic        [ROUND_SHIFTS-1:0][    KEPT_W-1:0] round_kept_by_shift;
   logic        [ROUND_SHIFTS-1:0]                 round_bit_by_shift;
   logic        [ROUND_SHIFTS-1:0]                 round_sticky_by_shift;
+  logic        [ROUND_SHIFTS-1:0]                 round_low_ones_by_shift;
   logic        [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] round_field_by_shift;
   logic        [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] carry_field_by_shift;
   logic        [ROUND_SHIFTS-1:0]                 round_huge_by_shift;
@@ -85,7 +88,11 @@ module dv_pe_fadd_core
   logic        [  FP32_EXP_W-1:0]                 carry_field;
   logic                                           round_huge;
   logic                                           carry_huge;
-  logic        [        KEPT_W:0]                 rounded;
+  logic                                           round_low_ones;
+  logic                                           round_up;
+  logic        [      KEPT_W-2:0]                 round_fraction;
+  logic                                           round_msb;
+  logic                                           round_carry;
   logic                                           round_overflow;
 
   logic        [       SUM_W-1:0]                 normalized;
@@ -159,16 +166,70 @@ module dv_pe_fadd_core
   // Add and subtract for both exponent orders, and for an operand that lies
   // so far below that only its lost bits count. The remainder lost from the
   // subtrahend lowers its difference by one, so that the truncated result
-  // stays a floor.
-  always_comb begin
-    a_sum = SUM_W'(a_ext) + SUM_W'(b_shifted);
-    a_diff = SUM_W'(a_ext) - SUM_W'(b_shifted) - SUM_W'(b_shifted_lost);
-    a_diff_reversed = SUM_W'(b_shifted) - SUM_W'(a_ext);
-    a_far_diff = SUM_W'(a_ext) - SUM_W'(|b_ext);
-    b_sum = SUM_W'(b_ext) + SUM_W'(a_shifted);
-    b_diff = SUM_W'(b_ext) - SUM_W'(a_shifted) - SUM_W'(a_shifted_lost);
-    b_far_diff = SUM_W'(b_ext) - SUM_W'(|a_ext);
-  end
+  // stays a floor. A difference adds the inverted subtrahend with the
+  // borrow as its carry.
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_a_sum (
+      .add_a    (SUM_W'(a_ext)),
+      .add_b    (SUM_W'(b_shifted)),
+      .add_carry(1'b0),
+      .add_sum  (a_sum)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_a_diff (
+      .add_a    (SUM_W'(a_ext)),
+      .add_b    (~SUM_W'(b_shifted)),
+      .add_carry(!b_shifted_lost),
+      .add_sum  (a_diff)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_a_diff_reversed (
+      .add_a    (SUM_W'(b_shifted)),
+      .add_b    (~SUM_W'(a_ext)),
+      .add_carry(1'b1),
+      .add_sum  (a_diff_reversed)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_b_sum (
+      .add_a    (SUM_W'(b_ext)),
+      .add_b    (SUM_W'(a_shifted)),
+      .add_carry(1'b0),
+      .add_sum  (b_sum)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_b_diff (
+      .add_a    (SUM_W'(b_ext)),
+      .add_b    (~SUM_W'(a_shifted)),
+      .add_carry(!a_shifted_lost),
+      .add_sum  (b_diff)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_a_far_diff (
+      .add_a    (SUM_W'(a_ext)),
+      .add_b    ('1),
+      .add_carry(!(|b_ext)),
+      .add_sum  (a_far_diff)
+  );
+
+  dv_pe_add #(
+      .WIDTH(SUM_W)
+  ) u_b_far_diff (
+      .add_a    (SUM_W'(b_ext)),
+      .add_b    ('1),
+      .add_carry(!(|a_ext)),
+      .add_sum  (b_far_diff)
+  );
 
   // Take the results of the actual order. A difference from the larger
   // exponent can only be negative if that operand is not normalized, which
@@ -259,6 +320,7 @@ module dv_pe_fadd_core
       round_kept_by_shift[shift] = shifted[SUM_W-1:FRAC_LSB];
       round_bit_by_shift[shift] = shifted[FRAC_LSB-1];
       round_sticky_by_shift[shift] = |shifted[FRAC_LSB-2:0];
+      round_low_ones_by_shift[shift] = &shifted[SUM_W-2:FRAC_LSB];
       round_field_by_shift[shift] = exp_s1[FP32_EXP_W-1:0] + FP32_EXP_W'(1) - FP32_EXP_W'(shift);
       carry_field_by_shift[shift] = exp_s1[FP32_EXP_W-1:0] + FP32_EXP_W'(2) - FP32_EXP_W'(shift);
       round_huge_by_shift[shift] = (exp_s1 >= EXP_MAX - PE_BEXP_W'(1) + PE_BEXP_W'(shift));
@@ -267,6 +329,7 @@ module dv_pe_fadd_core
     round_kept = '0;
     round_bit = 1'b0;
     round_sticky = lost_s1;
+    round_low_ones = 1'b0;
     round_field = '0;
     carry_field = '0;
     round_huge = 1'b0;
@@ -275,6 +338,7 @@ module dv_pe_fadd_core
       round_kept = round_kept | ({KEPT_W{round_select[shift]}} & round_kept_by_shift[shift]);
       round_bit = round_bit | (round_select[shift] && round_bit_by_shift[shift]);
       round_sticky = round_sticky | (round_select[shift] && round_sticky_by_shift[shift]);
+      round_low_ones = round_low_ones | (round_select[shift] && round_low_ones_by_shift[shift]);
       round_field = round_field | ({FP32_EXP_W{round_select[shift]}} & round_field_by_shift[shift]);
       carry_field = carry_field | ({FP32_EXP_W{round_select[shift]}} & carry_field_by_shift[shift]);
       round_huge = round_huge | (round_select[shift] && round_huge_by_shift[shift]);
@@ -282,13 +346,18 @@ module dv_pe_fadd_core
     end
   end
 
-  // Round to nearest even once
+  // Round to nearest even once. The carry into and out of the leading bit
+  // come from an all-ones test of the kept bits ahead of their select, so
+  // that the exponent select does not wait for the increment.
   always_comb begin
-    rounded = {1'b0, round_kept} + (KEPT_W + 1)'(round_bit && (round_sticky || round_kept[0]));
-    if (rounded[KEPT_W]) begin
+    round_up = round_bit && (round_sticky || round_kept[0]);
+    round_fraction = round_kept[KEPT_W-2:0] + (KEPT_W - 1)'(round_up);
+    round_msb = round_kept[KEPT_W-1] ^ (round_up && round_low_ones);
+    round_carry = round_kept[KEPT_W-1] && round_up && round_low_ones;
+    if (round_carry) begin
       round_overflow = carry_huge;
     end else begin
-      round_overflow = rounded[KEPT_W-1] && round_huge;
+      round_overflow = round_msb && round_huge;
     end
   end
 
@@ -312,11 +381,53 @@ module dv_pe_fadd_core
       fadd_out_sum = {
         result_sign, normalized[SUM_W-1] ? normal_field : 8'd0, normalized[SUM_W-2:FRAC_LSB]
       };
-    end else if (rounded[KEPT_W]) begin
+    end else if (round_carry) begin
       fadd_out_sum = {result_sign, carry_field, 23'd0};
     end else begin
-      fadd_out_sum = {result_sign, rounded[KEPT_W-1] ? round_field : 8'd0, rounded[KEPT_W-2:0]};
+      fadd_out_sum = {result_sign, round_msb ? round_field : 8'd0, round_fraction};
     end
+  end
+
+  // Give the result unpacked as well, for a merge that takes it at once.
+  // Each case sets the fields that fp32_unpack gives for its packed value,
+  // with the zero test on each exponent candidate ahead of the select.
+  always_comb begin
+    logic                  normal_keep;
+    logic                  carry_keep;
+    logic                  round_keep;
+    logic [FP32_EXP_W-1:0] field;
+    logic                  hidden;
+    normal_keep = normalized[SUM_W-1] && (normal_field != '0);
+    carry_keep = (carry_field != '0);
+    round_keep = round_msb && (round_field != '0);
+    fadd_out_op.sign = result_sign;
+    fadd_out_op.nan = nan_s1;
+    fadd_out_op.infinite = 1'b0;
+    fadd_out_op.sig = '0;
+    field = '1;
+    hidden = 1'b1;
+    if (nan_s1) begin
+      fadd_out_op.sign = FP32_QNAN[31];
+      fadd_out_op.sig  = PE_SIG_W'({FP32_QNAN[FRAC_W-1:0], 3'b000});
+    end else if (inf_s1) begin
+      fadd_out_op.sign = inf_sign_s1;
+      fadd_out_op.infinite = 1'b1;
+    end else if (round_path && round_overflow) begin
+      fadd_out_op.infinite = 1'b1;
+    end else if (!round_path) begin
+      field = normal_field;
+      hidden = normal_keep;
+      fadd_out_op.sig = PE_SIG_W'({normalized[SUM_W-2:FRAC_LSB], 3'b000});
+    end else if (round_carry) begin
+      field  = carry_field;
+      hidden = carry_keep;
+    end else begin
+      field = round_field;
+      hidden = round_keep;
+      fadd_out_op.sig = PE_SIG_W'({round_fraction, 3'b000});
+    end
+    fadd_out_op.sig[PE_SIG_W-1] = hidden;
+    fadd_out_op.exp = hidden ? PE_BEXP_W'(field) : PE_BEXP_W'(1);
   end
 
   assign fadd_out_valid = valid_s1;

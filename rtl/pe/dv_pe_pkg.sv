@@ -234,8 +234,10 @@ package dv_pe_pkg;
     align.a_larger = !a_minus_b[PE_BEXP_W];
     align.a_far = |b_minus_a[PE_BEXP_W-1:PE_ALIGN_SHIFT_W];
     align.b_far = |a_minus_b[PE_BEXP_W-1:PE_ALIGN_SHIFT_W];
-    align.shift_a = exp_b[PE_ALIGN_SHIFT_W-1:0] - exp_a[PE_ALIGN_SHIFT_W-1:0];
-    align.shift_b = exp_a[PE_ALIGN_SHIFT_W-1:0] - exp_b[PE_ALIGN_SHIFT_W-1:0];
+    // The shift amounts are written with inverted words, so that synthesis
+    // builds them apart from the long carry chain of the compare
+    align.shift_a = ~(~exp_b[PE_ALIGN_SHIFT_W-1:0] + exp_a[PE_ALIGN_SHIFT_W-1:0]);
+    align.shift_b = ~(~exp_a[PE_ALIGN_SHIFT_W-1:0] + exp_b[PE_ALIGN_SHIFT_W-1:0]);
     return align;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

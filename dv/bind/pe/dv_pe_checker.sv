@@ -4,22 +4,25 @@ module dv_pe_checker
   import dv_pkg::*;
   import dv_pe_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                      clk,
+    input logic                      rst_n,
     // Only some of the markers matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dv_step_ctl_t        array_pe_ctl,
-    input logic                array_pe_reload_valid,
-    input logic                entry_buffer,
-    input logic                drain_buffer,
-    input dv_pe_ctl_t          merge_ctl,
+    input dv_step_ctl_t              array_pe_ctl,
+    input logic                      array_pe_reload_valid,
+    input logic                      entry_buffer,
+    input logic                      drain_buffer,
+    input dv_pe_ctl_t                merge_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                merge_phase_next,
-    input logic         [ 3:0] merge_select,
-    input logic                merge_zero,
-    input logic                pe_array_done_valid,
-    input logic         [31:0] pe_array_phase0,
-    input logic         [31:0] pe_array_phase1
+    input logic                      merge_phase_next,
+    input logic         [ 3:0][31:0] acc_phase,
+    input dv_pe_fop_t                merge_operand,
+    input logic                      merge_result_valid,
+    input logic         [31:0]       merge_result,
+    input dv_pe_fop_t                merge_result_op,
+    input logic                      pe_array_done_valid,
+    input logic         [31:0]       pe_array_phase0,
+    input logic         [31:0]       pe_array_phase1
 );
 
   localparam int unsigned STEP_COUNT_W = 4;
@@ -33,6 +36,7 @@ module dv_pe_checker
   logic                    step;
   logic                    merge_phase;
   logic [             3:0] merge_select_expected;
+  logic [            31:0] merge_operand_expected;
 
   assign step = array_pe_ctl.valid;
 
@@ -65,6 +69,12 @@ module dv_pe_checker
       for (int phase = 0; phase < 2; phase++) begin
         merge_select_expected[2*buffer+phase] = (merge_ctl.buffer == buffer[0])
             && (merge_phase == phase[0]) && !(merge_ctl.tile_first && !merge_ctl.acc_load);
+      end
+    end
+    merge_operand_expected = FP32_POS_ZERO;
+    for (int select = 0; select < 4; select++) begin
+      if (merge_select_expected[select]) begin
+        merge_operand_expected = acc_phase[select];
       end
     end
   end
@@ -143,11 +153,20 @@ module dv_pe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_ctl.valid && merge_ctl.tile_first |-> buffer_released[merge_ctl.buffer]);
 
-  // Match the select that was decoded a cycle early to the merge it serves
-  a_merge_select_early :
+  // Match the operand that was registered a cycle early to the phase
+  // register, or +0, that the merge reads
+  a_merge_operand_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_ctl.valid |-> (merge_select == merge_select_expected)
-                          && (merge_zero == !(|merge_select_expected)));
+      merge_ctl.valid |-> (merge_operand == fp32_unpack(
+      merge_operand_expected
+  )));
+
+  // Give the merge result unpacked exactly as its packed value unpacks
+  a_merge_result_unpacked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_result_valid |-> (merge_result_op == fp32_unpack(
+      merge_result
+  )));
 
   // Signal a tile done exactly eight cycles after its last step
   a_done_after_last_step :

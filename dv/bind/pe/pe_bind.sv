@@ -9,8 +9,11 @@ bind dv_pe dv_pe_checker u_dv_pe_checker (
     .drain_buffer(u_acc.drain_buffer),
     .merge_ctl(u_acc.tree_acc_ctl_s5),
     .merge_phase_next(u_acc.phase_next),
-    .merge_select(u_acc.merge_select_s5),
-    .merge_zero(u_acc.merge_zero_s5),
+    .acc_phase(u_acc.acc_phase),
+    .merge_operand(u_acc.merge_operand_s5),
+    .merge_result_valid(u_acc.result_valid),
+    .merge_result(u_acc.result),
+    .merge_result_op(u_acc.result_op),
     .pe_array_done_valid(pe_array_done_valid),
     .pe_array_phase0(pe_array_phase0),
     .pe_array_phase1(pe_array_phase1)

@@ -20,7 +20,7 @@ TRAINING = os.environ.get("PE_TRAINING", "1") == "1"
 FP_FORMATS = (fm.FMT_E5M2, fm.FMT_E4M3, fm.FMT_E3M2, fm.FMT_E2M3, fm.FMT_E2M1)
 DW_LANES = 8
 DONE_LATENCY = 8
-SUM_LATENCY = 2
+SUM_LATENCY = 3
 NAMES = fm.FORMAT_NAMES
 
 
@@ -714,6 +714,29 @@ async def test_reload_values(dut):
             if init == 0x80000000 and blocks == 1:
                 tile.a_codes[:] = 0
             tiles.append(tile)
+    await check_tiles(bench, tiles)
+
+
+@cocotb.test()
+async def test_subnormal_round_up(dut):
+    """Merges that round the largest subnormal phase up to the smallest normal, and a tie that stays."""
+    bench = PeBench(dut, 13)
+    await bench.start()
+    rng = np.random.default_rng(13)
+    one, one_and_half = 0x38, 0x3C
+    tiles = []
+    # Scales of 2^-75 each put the single product at 2^-150, half an ulp of a subnormal
+    for init, a_code in ((0x007FFFFF, one), (0x807FFFFF, one | 0x80), (0x007FFFFF, one_and_half),
+                         (0x007FFFFE, one)):
+        tile = make_tile(rng, fm.FMT_E4M3, fm.FMT_E4M3, 1, init=init,
+                         label=f"E4M3 init {init:#x} product {a_code:#x}")
+        tile.a_codes[:] = 0
+        tile.b_codes[:] = 0
+        tile.a_codes[0] = a_code
+        tile.b_codes[0] = one
+        tile.a_scales[:] = 52
+        tile.b_scales[:] = 52
+        tiles.append(tile)
     await check_tiles(bench, tiles)
 
 
