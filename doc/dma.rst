@@ -164,29 +164,29 @@ Rates
 The figures below were measured by the ``dma_rates`` test, with a memory
 model that returns read data 400 cycles after AR, B responses 400 cycles
 after the last W beat, no stalls, and scratchpad ports that are always
-ready with 3 to 6 cycles of read latency and commit writes in order 2 to 6
-cycles after taking them. The stream rate counts beats from the first to the
-last data beat. The total rate also counts the latency from the first
-descriptor to the last done. The rows with 32 descriptors issue them back to
-back at consecutive addresses.
+ready with 6 to 9 cycles of read latency and commit writes in order 3 to 7
+cycles after taking them (5 to 9 for a partial write). The stream rate
+counts beats from the first to the last data beat. The total rate also
+counts the latency from the first descriptor to the last done. The rows
+with 32 descriptors issue them back to back at consecutive addresses.
 
 ===================================== ====== =========== ==========
 Transfer                              Beats  Stream rate Total rate
 ===================================== ====== =========== ==========
-Load 128 KiB, aligned                 2048   1.000       0.830
+Load 128 KiB, aligned                 2048   1.000       0.829
 Load 128 KiB, offsets 7 and 19        2049   0.985       0.819
 Load 1 KiB rows, strided              2048   1.000       0.829
-Load 1 KiB rows, strided, misaligned  2176   1.000       0.838
+Load 1 KiB rows, strided, misaligned  2176   1.000       0.837
 Load 256 B rows, strided              1024   0.342       0.300
 Load 64 B rows, contiguous            1024   1.000       0.709
-Load 4 KiB, 32 descriptors            2048   1.000       0.830
-Store 128 KiB, aligned                2048   0.999       0.828
-Store 128 KiB, offsets 7 and 19       2049   1.000       0.828
-Store 2 KiB rows, strided             2048   1.000       0.828
-Store 1 KiB rows, strided             2048   0.627       0.555
-Store 64 B rows, contiguous           2048   1.000       0.828
-Store 256 B rows, strided             1024   0.162       0.152
-Store 4 KiB, 32 descriptors           2048   0.999       0.828
+Load 4 KiB, 32 descriptors            2048   1.000       0.829
+Store 128 KiB, aligned                2048   1.000       0.827
+Store 128 KiB, offsets 7 and 19       2049   1.000       0.827
+Store 2 KiB rows, strided             2048   0.999       0.827
+Store 1 KiB rows, strided             2048   0.623       0.551
+Store 64 B rows, contiguous           2048   0.999       0.827
+Store 256 B rows, strided             1024   0.160       0.150
+Store 4 KiB, 32 descriptors           2048   1.000       0.827
 ===================================== ====== =========== ==========
 
 A misaligned load writes 65 words for 32 beats, one more than the two write

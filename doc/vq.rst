@@ -381,18 +381,19 @@ QUANT waits until the tile buffers have drained. The results of the two
 datapaths therefore reach the write ports in descriptor order.
 
 The table gives the cycles from the first issue to the last retirement in
-the unit testbench, with every port ready, read data back in 4 to 8 cycles
-and writes completed in 2 to 6.
+the unit testbench, with every port ready, read data back in 6 to 10 cycles
+and writes counted 3 to 7 cycles after they are taken (5 to 9 for a partial
+write).
 
 =========================================== ====== =======
 Descriptors                                 Cycles Ideal
 =========================================== ====== =======
-QUANT 32 x 512 to E4M3, ``axis`` 0          1,051  1,024
-QUANT 64 x 256 to E4M3, ``axis`` 1          1,069  1,024
-QUANT 256 x 64 to E3M2, ``axis`` 1          1,068  1,024
-QUANT 512 x 32 to E4M3, ``axis`` 1          1,068  1,024
-VEC 64 x 128 with scale, bias and residual  558    528
-16 QUANTs of 4 x 64 to E4M3                 300    256
-16 VECs of 16 x 16 with residual            309    256
-8 QUANTs and 8 VECs as above, in turn       364    256
+QUANT 32 x 512 to E4M3, ``axis`` 0          1,054  1,024
+QUANT 64 x 256 to E4M3, ``axis`` 1          1,072  1,024
+QUANT 256 x 64 to E3M2, ``axis`` 1          1,072  1,024
+QUANT 512 x 32 to E4M3, ``axis`` 1          1,074  1,024
+VEC 64 x 128 with scale, bias and residual  567    528
+16 QUANTs of 4 x 64 to E4M3                 305    256
+16 VECs of 16 x 16 with residual            318    256
+8 QUANTs and 8 VECs as above, in turn       417    256
 =========================================== ====== =======

@@ -1,4 +1,4 @@
-"""Array engine test environment: scratchpad model, command driver, GEMM cases."""
+"""Array engine test environment: command driver, system memory model, GEMM cases."""
 
 import random
 from collections import deque
@@ -12,15 +12,10 @@ from model import encode as enc
 from model import formats as fm
 from model import gemm as model_gemm
 from model import pe
-from model.memory import Scratchpad
+from model.memory import SPM_BYTES, Scratchpad
+from tb.spm_ports import PortGroup, SpmPorts
 
-SPM_BYTES = 1 << 20
-WORD_BYTES = 32
-WADDR_W = 15
-WORD_W = 256
 CLOCK_PS = 2500
-READ_LATENCY = 6
-WRITE_LATENCY = 3
 
 # Quiet cycles before a busy engine counts as hung. Every array test stays
 # under 50 cycles without a handshake, K-step or done, even at 60% scratchpad
@@ -56,209 +51,17 @@ def macs_per_cycle(fmt_a, fmt_b, rows, cols):
     return rows * cols * 32 // steps_per_block(fmt_a, fmt_b)
 
 
-def lanes_of(value, width, count):
-    """Split a flat bus into lane words, None for a lane with unknown bits."""
-    bits = str(value)
-    out = []
-    for lane in range(count):
-        field = bits[len(bits) - (lane + 1) * width : len(bits) - lane * width]
-        out.append(int(field, 2) if set(field) <= {"0", "1"} else None)
-    return out
-
-
-class Port:
-    """One scratchpad port: requests in order, responses in request order."""
-
-    def __init__(self, name):
-        self.name = name
-        self.queue = deque()
-        self.pending = deque()
-        self.last_due = 0
-        self.accepted = 0
-
-
-class SpmModel:
-    """Scratchpad seen through the array's ports.
-
-    Every port is a valid/ready channel. Ready is dropped at random to stand
-    for bank conflicts. A read accepted in cycle n returns in request order
-    in cycle n+6 or later, and a write is committed and counted in wdone in
-    cycle n+3 or later, in order, as the scratchpad section specifies.
-    Reads return the word as it is when the data returns.
-
-    With banks set, the operand ports follow the scratchpad's banks instead:
-    each port queues two requests, the head of a queue competes for its bank
-    from the cycle after it was taken, every bank grants one operand request
-    per cycle in round robin, and the read returns 5 cycles after its grant.
-    """
-
-    BANKS = 32
-
-    def __init__(self, dut, rng, rows, cols, stall=0.2, extra=4):
-        self.dut = dut
-        self.rng = rng
-        self.rows = rows
-        self.cols = cols
-        self.stall = stall
-        self.extra = extra
-        self.mem = bytearray(np.random.default_rng(rng.getrandbits(32)).integers(0, 256, SPM_BYTES, dtype=np.uint8).tobytes())
-        self.a_ports = [Port(f"a{i}") for i in range(rows)]
-        self.b_ports = [Port(f"b{j}") for j in range(cols)]
-        self.reload_port = Port("reload")
-        self.drain_port = Port("drain")
-        self.cycle = 0
-        self.reads = []
-        self.writes = []
-        self.trace_reads = False
-        self.first_read_cycle = None
-        self.banks = False
-        self.bank_next = [0] * self.BANKS
-        self.bank_conflicts = 0
-
-    def read_word(self, waddr):
-        base = waddr * WORD_BYTES
-        return int.from_bytes(self.mem[base : base + WORD_BYTES], "little")
-
-    def write_word(self, waddr, mask, data):
-        base = waddr * WORD_BYTES
-        raw = data.to_bytes(WORD_BYTES, "little")
-        for b in range(WORD_BYTES):
-            if (mask >> b) & 1:
-                self.mem[base + b] = raw[b]
-
-    def _due(self, port, latency=READ_LATENCY):
-        due = max(self.cycle + latency + self.rng.randint(0, self.extra), port.last_due + 1)
-        port.last_due = due
-        return due
-
-    def _pop_due(self, port):
-        if port.queue and port.queue[0][0] <= self.cycle:
-            return port.queue.popleft()
-        return None
-
-    def _ready(self):
-        return int(self.rng.random() >= self.stall)
-
-    async def run(self):
-        dut = self.dut
-        rows, cols = self.rows, self.cols
-        while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
-
-            # Return read data and commit writes that are due
-            a_rvalid = 0
-            a_rdata = 0
-            for i, port in enumerate(self.a_ports):
-                entry = self._pop_due(port)
-                if entry is not None:
-                    a_rvalid |= 1 << i
-                    a_rdata |= self.read_word(entry[1]) << (WORD_W * i)
-            b_rvalid = 0
-            b_rdata = 0
-            for j, port in enumerate(self.b_ports):
-                entry = self._pop_due(port)
-                if entry is not None:
-                    b_rvalid |= 1 << j
-                    b_rdata |= self.read_word(entry[1]) << (WORD_W * j)
-            entry = self._pop_due(self.reload_port)
-            dut.reload_rvalid.value = int(entry is not None)
-            dut.reload_rdata.value = self.read_word(entry[1]) if entry is not None else 0
-            entry = self._pop_due(self.drain_port)
-            wdone = 0
-            if entry is not None:
-                _, waddr, mask, data = entry
-                self.write_word(waddr, mask, data)
-                self.writes.append((self.cycle, waddr, mask))
-                wdone = 1
-            dut.drain_wdone.value = wdone
-            dut.a_rvalid.value = a_rvalid
-            dut.a_rdata.value = a_rdata
-            dut.b_rvalid.value = b_rvalid
-            dut.b_rdata.value = b_rdata
-
-            # Offer ready at random, or from the port queues of the banks
-            if self.banks:
-                self._grant()
-                a_ready = sum(int(len(port.pending) < 2) << i for i, port in enumerate(self.a_ports))
-                b_ready = sum(int(len(port.pending) < 2) << j for j, port in enumerate(self.b_ports))
-            else:
-                a_ready = sum(self._ready() << i for i in range(rows))
-                b_ready = sum(self._ready() << j for j in range(cols))
-            reload_ready = self._ready()
-            drain_ready = self._ready()
-            dut.a_ready.value = a_ready
-            dut.b_ready.value = b_ready
-            dut.reload_ready.value = reload_ready
-            dut.drain_ready.value = drain_ready
-
-            # Take the requests that meet ready, and forget every request
-            # in reset, because the scratchpad is reset with the engine
-            await ReadOnly()
-            if not int(dut.rst_n.value):
-                for port in self.a_ports + self.b_ports + [self.reload_port, self.drain_port]:
-                    port.queue.clear()
-                    port.pending.clear()
-                    port.last_due = 0
-                continue
-            a_valid = int(dut.a_valid.value)
-            if a_valid & a_ready:
-                addrs = lanes_of(dut.a_addr.value, WADDR_W, rows)
-                for i in range(rows):
-                    if (a_valid & a_ready) >> i & 1:
-                        assert addrs[i] is not None, f"lane a{i} read an unknown address"
-                        self._take_read("a", i, self.a_ports[i], addrs[i])
-            b_valid = int(dut.b_valid.value)
-            if b_valid & b_ready:
-                addrs = lanes_of(dut.b_addr.value, WADDR_W, cols)
-                for j in range(cols):
-                    if (b_valid & b_ready) >> j & 1:
-                        assert addrs[j] is not None, f"lane b{j} read an unknown address"
-                        self._take_read("b", j, self.b_ports[j], addrs[j])
-            if int(dut.reload_valid.value) and reload_ready:
-                self._take_read("reload", 0, self.reload_port, int(dut.reload_addr.value))
-            if int(dut.drain_valid.value) and drain_ready:
-                assert int(dut.drain_write.value) == 1, "drain port issued a read"
-                port = self.drain_port
-                port.queue.append(
-                    (self._due(port, WRITE_LATENCY), int(dut.drain_addr.value), int(dut.drain_mask.value),
-                     int(dut.drain_data.value))
-                )
-                port.accepted += 1
-
-    def _grant(self):
-        """Grant one queued operand read per bank, round robin over the ports."""
-        ports = self.a_ports + self.b_ports
-        contenders = {}
-        for index, port in enumerate(ports):
-            if port.pending and port.pending[0][0] < self.cycle:
-                waddr = port.pending[0][1]
-                bank = (waddr ^ (waddr >> 5)) & (self.BANKS - 1)
-                contenders.setdefault(bank, []).append(index)
-        for bank, indices in contenders.items():
-            start = self.bank_next[bank]
-            pick = min(indices, key=lambda i: (i - start) % len(ports))
-            self.bank_next[bank] = (pick + 1) % len(ports)
-            self.bank_conflicts += len(indices) - 1
-            port = ports[pick]
-            _, waddr = port.pending.popleft()
-            due = max(self.cycle + READ_LATENCY - 1, port.last_due + 1)
-            port.last_due = due
-            port.queue.append((due, waddr))
-
-    def _take_read(self, side, lane, port, waddr):
-        if self.first_read_cycle is None:
-            self.first_read_cycle = self.cycle
-        if self.banks and side in ("a", "b"):
-            port.pending.append((self.cycle, waddr))
-            port.accepted += 1
-            if self.trace_reads:
-                self.reads.append((self.cycle, side, lane, waddr))
-            return
-        port.queue.append((self._due(port), waddr))
-        port.accepted += 1
-        if self.trace_reads:
-            self.reads.append((self.cycle, side, lane, waddr))
+def array_ports(dut, rng, rows, cols, stall, jitter):
+    """The A and B lanes, reload and drain ports on a scratchpad image of random bytes."""
+    image = Scratchpad(defined=True)
+    image.data[:] = np.random.default_rng(rng.getrandbits(32)).integers(0, 256, SPM_BYTES, dtype=np.uint8)
+    groups = [
+        PortGroup.from_prefix(dut, "a", "read", rows, operand=True),
+        PortGroup.from_prefix(dut, "b", "read", cols, operand=True),
+        PortGroup.from_prefix(dut, "reload", "read"),
+        PortGroup.from_prefix(dut, "drain", "write"),
+    ]
+    return SpmPorts(dut, groups, rng, image=image, stall=stall, read_jitter=jitter, write_jitter=jitter)
 
 
 class AxiWriteModel:
@@ -477,16 +280,16 @@ def place_gemm(spm, case, alloc, rng, scale_lo=118, scale_hi=136, pitch_slack=0)
         if not case.trans_a:
             data = fm.pack_elements(case.fmt_a, case.a_codes[m])
             base = case.a_addr + m * case.a_pitch
-            spm.mem[base : base + len(data)] = data
+            spm.image.write(base, data)
         sbase = case.a_scale_addr + m * case.a_scale_pitch
-        spm.mem[sbase : sbase + blocks] = bytes(int(s) for s in case.a_scales[m])
+        spm.image.write(sbase, bytes(int(s) for s in case.a_scales[m]))
     for n in range(case.n):
         if not case.trans_b:
             data = fm.pack_elements(case.fmt_b, case.b_codes[n])
             base = case.b_addr + n * case.b_pitch
-            spm.mem[base : base + len(data)] = data
+            spm.image.write(base, data)
         sbase = case.b_scale_addr + n * case.b_scale_pitch
-        spm.mem[sbase : sbase + blocks] = bytes(int(s) for s in case.b_scales[n])
+        spm.image.write(sbase, bytes(int(s) for s in case.b_scales[n]))
 
 
 def write_transposed(spm, addr, pitch, codes, k):
@@ -494,7 +297,7 @@ def write_transposed(spm, addr, pitch, codes, k):
     for step in range(k):
         data = np.asarray(codes[:, step], dtype="<u2").tobytes()
         base = addr + step * pitch
-        spm.mem[base : base + len(data)] = data
+        spm.image.write(base, data)
 
 
 def read_c(spm, case):
@@ -502,16 +305,14 @@ def read_c(spm, case):
     out = np.zeros((case.m, case.n), dtype=np.uint32)
     for m in range(case.m):
         base = case.out_addr + m * case.out_pitch
-        out[m] = np.frombuffer(bytes(spm.mem[base : base + 4 * case.n]), dtype="<u4")
+        out[m] = np.frombuffer(spm.image.read(base, 4 * case.n), dtype="<u4")
     return out
 
 
 def expected_c(spm, case, init=None):
     """Reference result of a GEMM: the model reads the operands from the
     scratchpad image as the specification lays them out and computes C."""
-    image = Scratchpad()
-    image.data[:] = np.frombuffer(bytes(spm.mem), dtype=np.uint8)
-    image.defined[:] = True
+    image = spm.image.copy()
     if case.trans_a:
         a_codes, a_scales, _ = model_gemm.read_transposed(image, case.a_addr, case.a_pitch, case.m, case.k)
     else:
@@ -554,7 +355,7 @@ class Engine:
         self.longest_quiet = 0
         self.open = 0
 
-    async def start(self, spm_stall=0.2, spm_extra=4, seed=1):
+    async def start(self, spm_stall=0.2, spm_jitter=4, seed=1):
         dut = self.dut
         self.rng = random.Random(seed)
         dut.rst_n.value = 0
@@ -562,20 +363,14 @@ class Engine:
         dut.cmd_index.value = 0
         dut.cmd_desc.value = 0
         dut.abort.value = 0
-        for name in ("a_ready", "b_ready", "a_rvalid", "b_rvalid", "a_rdata", "b_rdata"):
-            getattr(dut, name).value = 0
-        dut.reload_ready.value = 0
-        dut.reload_rvalid.value = 0
-        dut.reload_rdata.value = 0
-        dut.drain_ready.value = 0
-        dut.drain_wdone.value = 0
         for name in ("axi_aw_ready", "axi_w_ready", "axi_b_valid", "axi_b_resp"):
             getattr(dut, name).value = 0
         self.axi = AxiWriteModel(dut, self.rng)
+        self.spm = array_ports(dut, self.rng, self.rows, self.cols, spm_stall, spm_jitter)
+        self.spm.drive_idle()
         import cocotb
 
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        self.spm = SpmModel(dut, self.rng, self.rows, self.cols, stall=spm_stall, extra=spm_extra)
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -785,16 +580,16 @@ def place_conv(spm, case, alloc, rng, scale_lo=118, scale_hi=136, slack=0):
     for p in range(pixels):
         data = fm.pack_elements(case.fmt_a, ifm[p])
         base = case.ifm_addr + p * case.pixel_pitch
-        spm.mem[base : base + len(data)] = data
+        spm.image.write(base, data)
         sbase = case.ifm_scale_addr + p * case.ifm_scale_pitch
-        spm.mem[sbase : sbase + cb] = bytes(int(s) for s in ifm_scales[p])
+        spm.image.write(sbase, bytes(int(s) for s in ifm_scales[p]))
     for n in range(case.c_out):
         for t in range(case.taps):
             data = fm.pack_elements(case.fmt_b, weights[n, t])
             base = case.w_addr + n * case.w_pitch + t * tap_bytes
-            spm.mem[base : base + len(data)] = data
+            spm.image.write(base, data)
         sbase = case.w_scale_addr + n * case.w_scale_pitch
-        spm.mem[sbase : sbase + case.taps * cb] = bytes(int(s) for s in w_scales[n].ravel())
+        spm.image.write(sbase, bytes(int(s) for s in w_scales[n].ravel()))
 
     # Im2col with zero padding and zeroed channels past C
     ifm_zeroed = ifm.copy()
@@ -852,15 +647,15 @@ def place_dwconv(spm, case, alloc, rng, scale_lo=118, scale_hi=136, slack=0):
     for p in range(pixels):
         data = fm.pack_elements(case.fmt_a, ifm[p])
         base = case.ifm_addr + p * case.pixel_pitch
-        spm.mem[base : base + len(data)] = data
+        spm.image.write(base, data)
         sbase = case.ifm_scale_addr + p * case.ifm_scale_pitch
-        spm.mem[sbase : sbase + cb] = bytes(int(s) for s in ifm_scales[p])
+        spm.image.write(sbase, bytes(int(s) for s in ifm_scales[p]))
     for t in range(case.taps):
         data = fm.pack_elements(case.fmt_b, weights[t])
         base = case.w_addr + t * case.w_pitch
-        spm.mem[base : base + len(data)] = data
+        spm.image.write(base, data)
         sbase = case.w_scale_addr + t * case.w_scale_pitch
-        spm.mem[sbase : sbase + cb] = bytes(int(s) for s in w_scales[t])
+        spm.image.write(sbase, bytes(int(s) for s in w_scales[t]))
 
     # Per output pixel, channel and tap: one product block, zero when padded
     a = np.zeros((case.m, case.c_in, case.taps), dtype=np.uint32)

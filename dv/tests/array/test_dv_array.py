@@ -55,15 +55,13 @@ def check_untouched(spm, before, cases):
         for m in range(case.m):
             base = case.out_addr + m * case.out_pitch
             mask[base : base + 4 * case.n] = False
-    now = np.frombuffer(bytes(spm.mem), dtype=np.uint8)
-    old = np.frombuffer(bytes(before), dtype=np.uint8)
-    changed = np.argwhere((now != old) & mask)
+    changed = np.argwhere((spm.image.data != before) & mask)
     assert changed.size == 0, f"byte {int(changed[0][0]):#x} outside C was written"
 
 
 async def run_cases(dut, engine, cases, label, limit):
     """Issue independent GEMMs back to back and check every result."""
-    before = bytearray(engine.spm.mem)
+    before = engine.spm.image.data.copy()
     expected = [expected_c(engine.spm, case) for case in cases]
     first = len(engine.done)
     for index, case in enumerate(cases):
@@ -137,7 +135,7 @@ async def gemm_contention(dut):
     """E4M3 against E2M3 with ready dropped on 60% of cycles and late reads."""
     rows, cols = dims(dut)
     engine = Engine(dut, rows, cols)
-    await engine.start(spm_stall=0.6, spm_extra=12, seed=SEED + 7)
+    await engine.start(spm_stall=0.6, spm_jitter=12, seed=SEED + 7)
     rng = np.random.default_rng(SEED + 7)
     alloc = Allocator()
     cases = []
@@ -170,7 +168,7 @@ async def measure(dut, engine, fmt_a, fmt_b, k, stall, label, trans_a=0, trans_b
     rows, cols = engine.rows, engine.cols
     await engine.wait_idle(1000)
     engine.spm.stall = stall
-    engine.spm.extra = 2 if stall else 0
+    engine.spm.read_jitter = engine.spm.write_jitter = 2 if stall else 0
     engine.spm.banks = banks
     rng = np.random.default_rng(SEED + k)
     case = GemmCase(fmt_a, fmt_b, 2 * rows, 2 * cols, k, panel=2, trans_a=trans_a, trans_b=trans_b)
@@ -223,7 +221,7 @@ async def gemm_tile_sweep(dut):
     """Rate against K-steps per tile, with and without acc=load, and the drain interval."""
     rows, cols = dims(dut)
     engine = Engine(dut, rows, cols)
-    await engine.start(spm_stall=0.0, spm_extra=0, seed=SEED + 5)
+    await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 5)
     rng = np.random.default_rng(SEED + 5)
     full_rate = {}
     for acc in (0, 1):
@@ -235,14 +233,14 @@ async def gemm_tile_sweep(dut):
             expected = expected_c(engine.spm, case, init=init)
             engine.steps = 0
             engine.first_step = None
-            first_write = len(engine.spm.writes)
+            first_write = len(engine.spm.commits)
             index = len(engine.done)
             await engine.issue(index, case.descriptor())
             await engine.wait_done(index + 1, 100000)
             check_c(dut, engine.spm, case, expected, f"sweep acc={acc} K={case.k}")
             span = engine.last_step - engine.first_step + 1
             busy = engine.steps / span
-            write_cycles = [w[0] for w in engine.spm.writes[first_write:]]
+            write_cycles = [w[0] for w in engine.spm.commits[first_write:]]
             tile_writes = [write_cycles[i : i + rows] for i in range(0, len(write_cycles), rows)]
             drain = max(t[-1] - t[0] + 1 for t in tile_writes)
             steps = 2 * blocks
@@ -272,16 +270,16 @@ async def abort_mid_gemm(dut):
     place_gemm(engine.spm, long_case, alloc, rng)
     await engine.issue(0, long_case.descriptor())
     await ClockCycles(dut.clk, 150)
-    writes_before = len(engine.spm.writes)
+    writes_before = len(engine.spm.commits)
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.drain_port.accepted
+    accepted_at_abort = engine.spm.port("drain").accepted
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.drain_port.accepted == accepted_at_abort, "drain write issued after abort"
+    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
@@ -363,7 +361,7 @@ async def conv_im2col(dut):
         case = ConvCase(fa, fb, c, h, w, cout, kh, kw, s, p)
         gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
         cases.append((case, gemm, expected_from_codes(gemm)))
-    before = bytearray(engine.spm.mem)
+    before = engine.spm.image.data.copy()
     for index, (case, _, _) in enumerate(cases):
         await engine.issue(index, case.descriptor())
     await engine.wait_done(len(cases), 300000)
@@ -396,7 +394,7 @@ async def dwconv(dut):
         case = ConvCase(fa, fb, c, h, w, c, kh, kw, s, p)
         gemm, expected = place_dwconv(engine.spm, case, alloc, rng, slack=index % 2)
         cases.append((case, gemm, expected))
-    before = bytearray(engine.spm.mem)
+    before = engine.spm.image.data.copy()
     for index, (case, _, _) in enumerate(cases):
         await engine.issue(index, case.descriptor(depthwise=True))
     await engine.wait_done(len(cases), 300000)
@@ -413,7 +411,7 @@ async def conv_rate(dut):
     """K-step rate of a 3x3 CONV and of 3x3 and 7x7 DWCONVs without scratchpad stalls."""
     rows, cols = dims(dut)
     engine = Engine(dut, rows, cols)
-    await engine.start(spm_stall=0.0, spm_extra=0, seed=SEED + 10)
+    await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 10)
     rng = np.random.default_rng(SEED + 10)
     alloc = Allocator()
     for label, depthwise, shape in (
@@ -480,7 +478,7 @@ async def gemm_out_mem(dut):
         place_gemm(engine.spm, case, alloc, rng)
         init = read_c(engine.spm, case) if acc else None
         cases.append((case, expected_c(engine.spm, case, init=init)))
-    spm_before = bytearray(engine.spm.mem)
+    spm_before = engine.spm.image.data.copy()
     for index, (case, _) in enumerate(cases):
         await engine.issue(index, case.descriptor())
     await engine.wait_done(len(cases), 100000)
@@ -488,7 +486,7 @@ async def gemm_out_mem(dut):
     assert all(d[5] == 0 for d in engine.done), "done before every store response"
     bursts = sum(c.m * -(-c.n // cols) for c, _ in cases)
     assert engine.axi.bursts == bursts, f"{engine.axi.bursts} store bursts, expected one per row of a tile ({bursts})"
-    assert engine.spm.mem == spm_before, "a store to memory wrote the scratchpad"
+    assert np.array_equal(engine.spm.image.data, spm_before), "a store to memory wrote the scratchpad"
     for case, expected in cases:
         got = np.zeros((case.m, case.n), dtype=np.uint32)
         for m in range(case.m):
@@ -585,7 +583,7 @@ async def transpose_rate(dut):
     rows, cols = dims(dut)
     assert int(dut.TRAINING.value) == 1, "transposed operands need the training build"
     engine = Engine(dut, rows, cols)
-    await engine.start(spm_stall=0.0, spm_extra=0, seed=SEED + 14)
+    await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 14)
     bf16 = fm.FMT_BF16
     busy = {}
     runs = [("ideal", 0, 0), ("ideal", 1, 0), ("ideal", 0, 1), ("ideal", 1, 1), ("stall", 0, 0), ("stall", 1, 1),
@@ -644,7 +642,7 @@ async def conv_out_mem(dut):
     case.out_pitch = 0xa0
     gemm.out_pitch = case.out_pitch
     assert (case.out_h - 1) * 2 - 1 + 2 >= case.in_h and (case.out_w - 1) * 2 - 1 + 2 >= case.in_w
-    spm_before = bytearray(engine.spm.mem)
+    spm_before = engine.spm.image.data.copy()
     await store_conv(dut, engine, case, False, gemm, expected_from_codes(gemm), "CONV 3x3 stride 2 pad 1")
 
     # DWCONV 5x5
@@ -652,9 +650,9 @@ async def conv_out_mem(dut):
                   out_mem_addr=0x3_0010_0000)
     dw_gemm, dw_expected = place_dwconv(engine.spm, dw, alloc, rng)
     dw.out_pitch = 0x200
-    spm_before = bytearray(engine.spm.mem)
+    spm_before = engine.spm.image.data.copy()
     await store_conv(dut, engine, dw, True, dw_gemm, dw_expected, "DWCONV 5x5")
-    assert engine.spm.mem == spm_before, "a store to memory wrote the scratchpad"
+    assert np.array_equal(engine.spm.image.data, spm_before), "a store to memory wrote the scratchpad"
 
     # SLVERR on two rows: the one stored first is reported, whatever its pixel
     err = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, 32, 6, 6, 2 * cols, 3, 3, 1, 1, out_kind=1,
@@ -698,12 +696,12 @@ async def abort_mid_transpose(dut):
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.drain_port.accepted
+    accepted_at_abort = engine.spm.port("drain").accepted
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.drain_port.accepted == accepted_at_abort, "drain write issued after abort"
+    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
@@ -739,7 +737,7 @@ async def bf16_im2col(dut):
         case = ConvCase(bf16, bf16, c, h, w, cout, kh, kw, s, p)
         gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
         cases.append((case, gemm, expected_from_codes(gemm)))
-    before = bytearray(engine.spm.mem)
+    before = engine.spm.image.data.copy()
     for index, (case, _, _) in enumerate(cases):
         await engine.issue(index, case.descriptor())
     await engine.wait_done(len(cases), 300000)
@@ -772,7 +770,7 @@ async def bf16_depthwise(dut):
         case = ConvCase(bf16, bf16, c, h, w, c, kh, kw, s, p)
         gemm, expected = place_dwconv(engine.spm, case, alloc, rng, slack=index % 2)
         cases.append((case, gemm, expected))
-    before = bytearray(engine.spm.mem)
+    before = engine.spm.image.data.copy()
     for index, (case, _, _) in enumerate(cases):
         await engine.issue(index, case.descriptor(depthwise=True))
     await engine.wait_done(len(cases), 300000)

@@ -1,4 +1,4 @@
-"""DMA testbench: AXI memory and scratchpad models around the DMA and the AXI mux."""
+"""DMA testbench: AXI memory model, command driver and done monitor around the DMA and the AXI mux."""
 
 import random
 from collections import deque
@@ -10,31 +10,14 @@ from model import dma as model_dma
 from model import encode
 from model.memory import RESP_OKAY, Scratchpad, SPM_BYTES, SystemMemory
 from model.npu import Context
+from tb.spm_ports import SpmPorts, lanes_value
 
 BEAT = 64
-WORD = 32
 PAGE = 4096
 MAX_BEATS = 32
 READ_IDS = 32
 WRITE_IDS = 16
-SPM_WORD_MASK = (1 << 256) - 1
-
-
-def lanes_value(signal, enables, lane_bits, label):
-    """Integer value of a data bus whose disabled lanes may be unknown."""
-    text = str(signal.value)
-    try:
-        return int(text, 2)
-    except ValueError:
-        pass
-    lanes = len(text) // lane_bits
-    out = 0
-    for lane in range(lanes):
-        chunk = text[len(text) - (lane + 1) * lane_bits:len(text) - lane * lane_bits]
-        if enables >> lane & 1:
-            assert set(chunk) <= {"0", "1"}, f"{label}: unknown bits in enabled lane {lane}"
-            out |= int(chunk, 2) << (lane * lane_bits)
-    return out
+SPM_PORTS = (("spm_wr0", "write"), ("spm_rd0", "read"), ("spm_wr1", "write"), ("spm_rd1", "read"))
 
 
 class AxiMemory:
@@ -243,119 +226,17 @@ class AxiMemory:
                 self.b_pending.append((cycle + self.write_latency, burst["id"], burst["resp"]))
 
 
-class SpmModel:
-    """Scratchpad ports as the DMA sees them: valid/ready, in-order read data, wdone."""
-
-    def __init__(self, dut, spm, rng, ready=1.0, write_latency=(2, 6), read_latency=(3, 6)):
-        self.dut = dut
-        self.spm = spm
-        self.rng = rng
-        self.ready = ready
-        self.write_latency = write_latency
-        self.read_latency = read_latency
-        self.writes = [[], []]
-        self.reads = [deque(), deque()]
-        self.drive_wr_ready = [0, 0]
-        self.drive_rd_ready = [0, 0]
-        self.rd_out = [None, None]
-        self.words_written = 0
-        self.partial_writes = 0
-        self.words_read = 0
-        self.wr = [(dut.spm_wr0_addr, dut.spm_wr0_mask, dut.spm_wr0_data, dut.spm_wr0_write,
-                    dut.spm_wr0_valid, dut.spm_wr0_ready, dut.spm_wr0_wdone),
-                   (dut.spm_wr1_addr, dut.spm_wr1_mask, dut.spm_wr1_data, dut.spm_wr1_write,
-                    dut.spm_wr1_valid, dut.spm_wr1_ready, dut.spm_wr1_wdone)]
-        self.rd = [(dut.spm_rd0_addr, dut.spm_rd0_write, dut.spm_rd0_valid, dut.spm_rd0_ready,
-                    dut.spm_rd0_rvalid, dut.spm_rd0_rdata),
-                   (dut.spm_rd1_addr, dut.spm_rd1_write, dut.spm_rd1_valid, dut.spm_rd1_ready,
-                    dut.spm_rd1_rvalid, dut.spm_rd1_rdata)]
-
-    def clear(self):
-        self.writes = [[], []]
-        self.reads = [deque(), deque()]
-
-    def pending(self):
-        return any(self.writes) or any(self.reads)
-
-    def drive(self, cycle):
-        for port in range(2):
-            _, _, _, _, _, ready, wdone = self.wr[port]
-            self.drive_wr_ready[port] = int(self.rng.random() < self.ready)
-            ready.value = self.drive_wr_ready[port]
-
-            # Commit due writes, in the order the port accepted them
-            due = [entry for entry in self.writes[port] if entry[0] <= cycle]
-            for entry in due[:3]:
-                self.writes[port].remove(entry)
-                _, addr, mask, data = entry
-                base = addr * WORD
-                raw = data.to_bytes(WORD, "little")
-                for lane in range(WORD):
-                    if mask >> lane & 1:
-                        self.spm.data[base + lane] = raw[lane]
-                        self.spm.defined[base + lane] = True
-            wdone.value = min(len(due), 3)
-
-            _, _, _, ready_rd, rvalid, rdata = self.rd[port]
-            self.drive_rd_ready[port] = int(self.rng.random() < self.ready)
-            ready_rd.value = self.drive_rd_ready[port]
-            queue = self.reads[port]
-            if queue and queue[0][0] <= cycle:
-                _, addr = queue.popleft()
-                word = bytes(self.spm.data[addr * WORD:(addr + 1) * WORD])
-                rvalid.value = 1
-                rdata.value = int.from_bytes(word, "little")
-            else:
-                rvalid.value = 0
-
-    def uncommitted(self, lo, hi):
-        """Byte addresses in [lo, hi) that an accepted write has not yet committed."""
-        out = []
-        for port in range(2):
-            for _, addr, mask, _ in self.writes[port]:
-                for lane in range(WORD):
-                    byte = addr * WORD + lane
-                    if mask >> lane & 1 and lo <= byte < hi:
-                        out.append(byte)
-        return out
-
-    def sample(self, cycle):
-        for port in range(2):
-            addr, mask, data, write, valid, _, _ = self.wr[port]
-            if self.drive_wr_ready[port] and int(valid.value):
-                assert int(write.value) == 1, "write port request without the write flag"
-                mask_value = int(mask.value)
-                assert mask_value != 0, "scratchpad write with an empty mask"
-                lo, hi = self.write_latency
-                value = lanes_value(data, mask_value, 8, "scratchpad write data")
-                due = cycle + self.rng.randint(lo, hi)
-                if self.writes[port]:
-                    due = max(due, self.writes[port][-1][0])
-                self.writes[port].append((due, int(addr.value), mask_value, value))
-                self.words_written += 1
-                self.partial_writes += int(mask_value != (1 << WORD) - 1)
-            addr_rd, write_rd, valid_rd, _, _, _ = self.rd[port]
-            if self.drive_rd_ready[port] and int(valid_rd.value):
-                assert int(write_rd.value) == 0, "read port request with the write flag"
-                lo, hi = self.read_latency
-                queue = self.reads[port]
-                due = cycle + self.rng.randint(lo, hi)
-                if queue:
-                    due = max(due, queue[-1][0])
-                queue.append((due, int(addr_rd.value)))
-                self.words_read += 1
-
-
 class Bench:
     """Clock, reset, command driver and done monitor around the models."""
 
-    def __init__(self, dut, seed, axi=None, spm_ready=1.0, log=None):
+    def __init__(self, dut, seed, axi=None, spm_stall=0.0, log=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.mem = SystemMemory()
         self.spm = Scratchpad(defined=True)
         self.axi = AxiMemory(dut, self.mem, self.rng, **(axi or {}))
-        self.spm_model = SpmModel(dut, self.spm, self.rng, ready=spm_ready)
+        self.spm_model = SpmPorts.named(dut, SPM_PORTS, self.rng, image=self.spm, stall=spm_stall,
+                                        read_jitter=3, write_jitter=4)
         self.cycle = 0
         self.commands = deque()
         self.issued = deque()
@@ -387,11 +268,7 @@ class Bench:
         dut.m_axi_arready.value = 0
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
-        for port in range(2):
-            getattr(dut, f"spm_wr{port}_ready").value = 0
-            getattr(dut, f"spm_wr{port}_wdone").value = 0
-            getattr(dut, f"spm_rd{port}_ready").value = 0
-            getattr(dut, f"spm_rd{port}_rvalid").value = 0
+        self.spm_model.drive_idle()
         await Timer(1, unit="ns")
         for number in range(cycles):
             await ReadOnly()
@@ -399,10 +276,10 @@ class Bench:
                          "spm_wr1_valid", "spm_rd0_valid", "spm_rd1_valid", "done_valid"):
                 if not (power_up and number == 0):
                     assert str(getattr(dut, name).value) == "0", f"{name} not low in reset"
+            self.spm_model.sample(self.cycle)
             await RisingEdge(dut.clk)
             self.cycle += 1
         self.axi.clear()
-        self.spm_model.clear()
         self.commands.clear()
         self.issued.clear()
         dut.rst_n.value = 1

@@ -177,7 +177,7 @@ async def backpressure(dut):
     """Out-of-order, interleaved R data and random stalls on every channel and port."""
     bench = Bench(dut, SEED, axi={"read_latency": 60, "write_latency": 30, "ar_ready": 0.6,
                                   "r_stall": 0.4, "aw_ready": 0.6, "w_ready": 0.5, "b_stall": 0.5,
-                                  "interleave": True}, spm_ready=0.6)
+                                  "interleave": True}, spm_stall=0.4)
     await bench.start()
     rng = random.Random(SEED + 3)
     fill_images(bench, rng)
@@ -375,7 +375,7 @@ async def errors(dut):
 async def abort_midflight(dut):
     """Abort at random points of long transfers; nothing new issues, every response drains."""
     bench = Bench(dut, SEED, axi={"read_latency": 120, "write_latency": 60, "r_stall": 0.2,
-                                  "interleave": True}, spm_ready=0.8)
+                                  "interleave": True}, spm_stall=0.2)
     await bench.start()
     rng = random.Random(SEED + 6)
     fill_images(bench, rng)

@@ -14,7 +14,7 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 @cocotb.test()
 async def abort_states(dut):
     """Abort 0 to 15 cycles after a strided and a contiguous descriptor are offered."""
-    bench = Bench(dut, SEED, axi={"read_latency": 40, "write_latency": 20}, spm_ready=0.9)
+    bench = Bench(dut, SEED, axi={"read_latency": 40, "write_latency": 20}, spm_stall=0.1)
     await bench.start()
     rng = random.Random(SEED)
     fill_images(bench, rng)

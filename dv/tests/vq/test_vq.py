@@ -207,7 +207,7 @@ async def quant_formats(dut):
 @cocotb.test()
 async def quant_stream(dut):
     """Back-to-back QUANTs of random shapes under port backpressure and random latency."""
-    bench = Bench(dut, seed=12, ready=0.7, read_latency=(3, 14), write_latency=(1, 12))
+    bench = Bench(dut, seed=12, stall=0.3, read_jitter=11, write_jitter=11)
     await bench.start()
     rng = np.random.default_rng(12)
     descs = []
@@ -272,7 +272,7 @@ async def vec_ops(dut):
 @cocotb.test()
 async def vec_stream(dut):
     """Larger VECs back to back under backpressure, one of them in place."""
-    bench = Bench(dut, seed=24, ready=0.6, read_latency=(3, 14), write_latency=(1, 12))
+    bench = Bench(dut, seed=24, stall=0.4, read_jitter=11, write_jitter=11)
     await bench.start()
     rng = np.random.default_rng(24)
     descs = []
@@ -331,7 +331,7 @@ async def vec_gelu_accuracy(dut):
 @cocotb.test()
 async def mixed_stream(dut):
     """VEC and QUANT interleaved back to back, with backpressure, over random bytes past every row."""
-    bench = Bench(dut, seed=31, ready=0.6, read_latency=(3, 12), write_latency=(1, 10))
+    bench = Bench(dut, seed=31, stall=0.4, read_jitter=9, write_jitter=9)
     await bench.start()
     rng = np.random.default_rng(31)
     noise = np.random.default_rng(310)
@@ -380,7 +380,7 @@ async def mixed_stream(dut):
 @cocotb.test()
 async def abort_and_reset(dut):
     """Abort in mid-descriptor, reset in mid-traffic, and run cleanly after each."""
-    bench = Bench(dut, seed=41, ready=0.8)
+    bench = Bench(dut, seed=41, stall=0.2)
     await bench.start()
     rng = np.random.default_rng(41)
     desc = vec_desc(7, 40, 48, 0xA0000)
@@ -444,7 +444,7 @@ async def abort_and_reset(dut):
 async def quant_stochastic(dut):
     """Training build: stochastic rounding to every format against the model's LFSR streams."""
     assert TRAINING, "stochastic rounding needs the training build (TRAINING=1)"
-    bench = Bench(dut, seed=51, ready=0.8, read_latency=(3, 10))
+    bench = Bench(dut, seed=51, stall=0.2, read_jitter=7)
     await bench.start()
     rng = np.random.default_rng(51)
     descs = []
@@ -496,7 +496,7 @@ async def quant_column_axis(dut):
 async def quant_column_stochastic(dut):
     """Training build: column-axis stochastic rounding against the model's LFSR streams."""
     assert TRAINING, "the column axis needs the training build (TRAINING=1)"
-    bench = Bench(dut, seed=53, ready=0.8, read_latency=(3, 10))
+    bench = Bench(dut, seed=53, stall=0.2, read_jitter=7)
     await bench.start()
     rng = np.random.default_rng(53)
     descs = []
@@ -519,7 +519,7 @@ async def tiny_stochastic(dut):
     stochastic round-up counted on the significand before normalization.
     """
     assert TRAINING, "stochastic rounding needs the training build (TRAINING=1)"
-    bench = Bench(dut, seed=54, ready=0.9)
+    bench = Bench(dut, seed=54, stall=0.1)
     await bench.start()
     rng = np.random.default_rng(54)
     # Bits that a subnormal source drops for each format when the block scale is 2^-127
@@ -551,7 +551,7 @@ async def tiny_stochastic(dut):
 async def column_throughput(dut):
     """Training build: a column-axis QUANT keeps 16 elements per cycle while every port is ready."""
     assert TRAINING, "the column axis needs the training build (TRAINING=1)"
-    bench = Bench(dut, seed=62, read_latency=(4, 8), write_latency=(2, 6))
+    bench = Bench(dut, seed=62, read_jitter=4, write_jitter=4)
     await bench.start()
     rng = np.random.default_rng(62)
     for fmt, rows, cols in ((2, 64, 256), (3, 256, 64), (2, 512, 32)):
@@ -570,7 +570,7 @@ async def column_throughput(dut):
 @cocotb.test()
 async def rate(dut):
     """QUANT and VEC keep 16 elements per cycle while every port is ready."""
-    bench = Bench(dut, seed=61, read_latency=(4, 8), write_latency=(2, 6))
+    bench = Bench(dut, seed=61, read_jitter=4, write_jitter=4)
     await bench.start()
     rng = np.random.default_rng(61)
     rows, cols = 32, 512

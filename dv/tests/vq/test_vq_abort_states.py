@@ -24,7 +24,7 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 @cocotb.test()
 async def abort_states(dut):
     """Abort 0 to 23 cycles after a VEC, a QUANT and, in training, a column QUANT are offered."""
-    bench = Bench(dut, seed=SEED, ready=0.8)
+    bench = Bench(dut, seed=SEED, stall=0.2)
     await bench.start()
     rng = np.random.default_rng(SEED)
 

@@ -1,4 +1,4 @@
-"""VQ engine testbench: scratchpad port model, command driver and done monitor."""
+"""VQ engine testbench: command driver and done monitor."""
 
 import random
 from collections import deque
@@ -12,135 +12,24 @@ from model import vec as model_vec
 from model.errors import TrapError
 from model.memory import SPM_BYTES, Scratchpad
 from model.npu import Context
+from tb.spm_ports import SpmPorts
 
 WORD = 32
-RD_PORTS = 4
-WR_PORTS = 2
-WORD_MASK = (1 << 256) - 1
-
-
-def lanes_value(signal, enables, lane_bits, label):
-    """Integer value of a data bus whose disabled lanes may be unknown."""
-    text = str(signal.value)
-    try:
-        return int(text, 2)
-    except ValueError:
-        pass
-    lanes = len(text) // lane_bits
-    out = 0
-    for lane in range(lanes):
-        chunk = text[len(text) - (lane + 1) * lane_bits:len(text) - lane * lane_bits]
-        if enables >> lane & 1:
-            assert set(chunk) <= {"0", "1"}, f"{label}: unknown bits in enabled lane {lane}"
-            out |= int(chunk, 2) << (lane * lane_bits)
-    return out
-
-
-class SpmPorts:
-    """The engine's four read and two write ports: valid/ready, in-order read data, wdone.
-
-    Read data is taken from the image when the request is accepted and returned
-    in request order after a random latency. Writes commit after a random
-    latency, up to three a cycle, and are counted on wdone in the order the
-    port accepted them, as the scratchpad counts them.
-    """
-
-    def __init__(self, dut, spm, rng, ready=1.0, read_latency=(3, 8), write_latency=(2, 7)):
-        self.dut = dut
-        self.spm = spm
-        self.rng = rng
-        self.ready = ready
-        self.read_latency = read_latency
-        self.write_latency = write_latency
-        self.reads = [deque() for _ in range(RD_PORTS)]
-        self.writes = [[] for _ in range(WR_PORTS)]
-        self.rd_ready = [0] * RD_PORTS
-        self.wr_ready = [0] * WR_PORTS
-        self.words_read = 0
-        self.words_written = 0
-        self.read_words = []
-        self.rd = [{name: getattr(dut, f"spm_rd{p}_{name}") for name in
-                    ("addr", "write", "valid", "ready", "rvalid", "rdata")} for p in range(RD_PORTS)]
-        self.wr = [{name: getattr(dut, f"spm_wr{p}_{name}") for name in
-                    ("addr", "mask", "data", "write", "valid", "ready", "wdone")}
-                   for p in range(WR_PORTS)]
-
-    def clear(self):
-        self.reads = [deque() for _ in range(RD_PORTS)]
-        self.writes = [[] for _ in range(WR_PORTS)]
-
-    def pending(self):
-        return any(self.reads) or any(self.writes)
-
-    def idle_drive(self):
-        for port in self.rd:
-            port["ready"].value = 0
-            port["rvalid"].value = 0
-        for port in self.wr:
-            port["ready"].value = 0
-            port["wdone"].value = 0
-
-    def drive(self, cycle):
-        for p, port in enumerate(self.wr):
-            self.wr_ready[p] = int(self.rng.random() < self.ready)
-            port["ready"].value = self.wr_ready[p]
-            due = []
-            while self.writes[p] and self.writes[p][0][0] <= cycle and len(due) < 3:
-                due.append(self.writes[p].pop(0))
-            for entry in due:
-                _, addr, mask, data = entry
-                raw = data.to_bytes(WORD, "little")
-                for lane in range(WORD):
-                    if mask >> lane & 1:
-                        self.spm.data[addr * WORD + lane] = raw[lane]
-            port["wdone"].value = len(due)
-        for p, port in enumerate(self.rd):
-            self.rd_ready[p] = int(self.rng.random() < self.ready)
-            port["ready"].value = self.rd_ready[p]
-            queue = self.reads[p]
-            if queue and queue[0][0] <= cycle:
-                _, word = queue.popleft()
-                port["rvalid"].value = 1
-                port["rdata"].value = word
-            else:
-                port["rvalid"].value = 0
-
-    def sample(self, cycle, writes_allowed=True):
-        for p, port in enumerate(self.wr):
-            if self.wr_ready[p] and int(port["valid"].value):
-                assert writes_allowed, f"write on port {p} while aborting"
-                assert int(port["write"].value) == 1, "write port request without the write flag"
-                mask = int(port["mask"].value)
-                assert mask != 0, "scratchpad write with an empty mask"
-                data = lanes_value(port["data"], mask, 8, "scratchpad write data")
-                lo, hi = self.write_latency
-                self.writes[p].append((cycle + self.rng.randint(lo, hi), int(port["addr"].value),
-                                       mask, data))
-                self.words_written += 1
-        for p, port in enumerate(self.rd):
-            if self.rd_ready[p] and int(port["valid"].value):
-                assert int(port["write"].value) == 0, "read port request with the write flag"
-                addr = int(port["addr"].value)
-                word = int.from_bytes(bytes(self.spm.data[addr * WORD:(addr + 1) * WORD]), "little")
-                lo, hi = self.read_latency
-                due = cycle + self.rng.randint(lo, hi)
-                if self.reads[p]:
-                    due = max(due, self.reads[p][-1][0] + 1)
-                self.reads[p].append((due, word))
-                self.words_read += 1
-                self.read_words.append((p, addr))
+SPM_PORTS = (("spm_wr0", "write"), ("spm_wr1", "write"), ("spm_rd0", "read"), ("spm_rd1", "read"),
+             ("spm_rd2", "read"), ("spm_rd3", "read"))
 
 
 class Bench:
     """Clock, reset, command driver and done monitor around the port model."""
 
-    def __init__(self, dut, seed, ready=1.0, read_latency=(3, 8), write_latency=(2, 7),
-                 training=False, log=None):
+    def __init__(self, dut, seed, stall=0.0, read_jitter=5, write_jitter=5, training=False, log=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.training = training
         self.spm = Scratchpad(defined=True)
-        self.ports = SpmPorts(dut, self.spm, self.rng, ready, read_latency, write_latency)
+        self.ports = SpmPorts.named(dut, SPM_PORTS, self.rng, image=self.spm, stall=stall,
+                                    read_jitter=read_jitter, write_jitter=write_jitter, read_at="accept",
+                                    log_reads=True)
         self.cycle = 0
         self.commands = deque()
         self.issued = deque()
@@ -164,10 +53,11 @@ class Bench:
         dut.cmd_seed.value = 0
         dut.cmd_desc.value = 0
         dut.abort.value = 0
-        self.ports.idle_drive()
+        self.ports.drive_idle()
         for _ in range(cycles):
+            await ReadOnly()
+            self.ports.sample(self.cycle)
             await RisingEdge(dut.clk)
-        self.ports.clear()
         self.commands.clear()
         self.issued.clear()
         self.expect_at_done.clear()
@@ -184,15 +74,15 @@ class Bench:
         Another queue may own any other byte, and words past the last column
         of a row are never read.
         """
-        for port, addr in self.ports.read_words:
+        for port, addr in self.ports.read_log:
             lo, hi = addr * WORD, (addr + 1) * WORD
             owners = [index for desc, index, _ in self.issued
                       if any(a < hi and lo < b for a, b in self.read_ranges.get(id(desc), []))]
-            assert owners, (f"read port {port} read word {addr:#x} (bytes {lo:#x} to {hi - 1:#x}) outside "
+            assert owners, (f"{port} read word {addr:#x} (bytes {lo:#x} to {hi - 1:#x}) outside "
                             f"the read footprint of every descriptor in flight "
                             f"({[index for _, index, _ in self.issued]})")
             self.reads_checked += 1
-        self.ports.read_words.clear()
+        self.ports.read_log.clear()
 
     def expect_written(self, desc, intervals):
         """Bytes that must already hold their final value when desc reports done."""
