@@ -1,0 +1,342 @@
+// AXI4 memory for netlist tests
+
+// Inputs are sampled at the falling clock edge and outputs change after the
+// rising edge, so no race with the zero-delay netlist can move a handshake.
+module dv_gate_axi_mem
+  import dv_pkg::AXI_ADDR_W;
+  import dv_pkg::AXI_DATA_W;
+  import dv_pkg::AXI_STRB_W;
+  import dv_pkg::AXI_ID_W;
+  import dv_pkg::AXI_LEN_W;
+  import dv_pkg::AXI_MAX_BEATS;
+#(
+    parameter int unsigned READ_LATENCY  = 20,
+    parameter int unsigned WRITE_LATENCY = 8,
+    parameter int unsigned STALL_PERCENT = 10,
+    parameter int unsigned QUEUE_DEPTH   = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awlock,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    input  logic                  wvalid,
+    output logic                  wready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    output logic                  bvalid,
+    input  logic                  bready,
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic                  arlock,
+    input  logic [           3:0] arcache,
+    input  logic [           2:0] arprot,
+    input  logic                  arvalid,
+    output logic                  arready,
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
+);
+
+  localparam int unsigned LINE_SHIFT = 6;
+  localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned BEAT_SIZE = 6;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+  localparam int unsigned READ_ID_LAST = 32;
+  localparam int unsigned WRITE_ID_LAST = 15;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+    longint unsigned       ready;
+  } burst_t;
+
+  logic [AXI_DATA_W-1:0] lines[longint unsigned];
+  int unsigned violations;
+  bit was_reset;
+  longint unsigned cycle;
+
+  burst_t read_queue[$];
+  burst_t write_queue[$];
+  burst_t response_queue[$];
+  int unsigned read_beat;
+  int unsigned write_beat;
+
+  // Inputs as the next rising edge sees them
+  logic [AXI_ID_W-1:0] awid_s, arid_s;
+  logic [AXI_ADDR_W-1:0] awaddr_s, araddr_s;
+  logic [AXI_LEN_W-1:0] awlen_s, arlen_s;
+  logic [2:0] awsize_s, arsize_s, awprot_s, arprot_s;
+  logic [1:0] awburst_s, arburst_s;
+  logic awlock_s, arlock_s;
+  logic [3:0] awcache_s, arcache_s;
+  logic awvalid_s, wvalid_s, bready_s, arvalid_s, rready_s, wlast_s;
+  logic [AXI_DATA_W-1:0] wdata_s;
+  logic [AXI_STRB_W-1:0] wstrb_s;
+
+  always @(negedge clk) begin
+    awid_s    <= awid;
+    awaddr_s  <= awaddr;
+    awlen_s   <= awlen;
+    awsize_s  <= awsize;
+    awburst_s <= awburst;
+    awlock_s  <= awlock;
+    awcache_s <= awcache;
+    awprot_s  <= awprot;
+    awvalid_s <= awvalid;
+    wdata_s   <= wdata;
+    wstrb_s   <= wstrb;
+    wlast_s   <= wlast;
+    wvalid_s  <= wvalid;
+    bready_s  <= bready;
+    arid_s    <= arid;
+    araddr_s  <= araddr;
+    arlen_s   <= arlen;
+    arsize_s  <= arsize;
+    arburst_s <= arburst;
+    arlock_s  <= arlock;
+    arcache_s <= arcache;
+    arprot_s  <= arprot;
+    arvalid_s <= arvalid;
+    rready_s  <= rready;
+  end
+
+  function automatic void violation(string text);
+    violations++;
+    $display("axi memory: violation at cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic bit stall();
+    return $urandom_range(99) < STALL_PERCENT;
+  endfunction
+
+  // Load a start image of "address data" lines
+  function automatic void load(string path);
+    int handle;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    int count;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $error("axi memory: cannot open %s", path);
+      return;
+    end
+    while ($fscanf(
+        handle, "%h %h\n", addr, data
+    ) == 2) begin
+      lines[addr>>LINE_SHIFT] = data;
+      count++;
+    end
+    $fclose(handle);
+    $display("axi memory: %0d lines loaded from %s", count, path);
+  endfunction
+
+  // Write every line held, as "M address data"
+  function automatic void dump(int handle);
+    foreach (lines[line]) begin
+      $fdisplay(handle, "M %016h %h", line << LINE_SHIFT, lines[line]);
+    end
+    for (int index = 0; index < violations; index++) begin
+      $fdisplay(handle, "V axi rule broken, see the simulation log");
+    end
+  endfunction
+
+  // Check a request against the interface rules
+  function automatic burst_t request(
+      string side, logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+      logic [2:0] size, logic [1:0] burst, logic lock, logic [3:0] cache, logic [2:0] prot,
+      int unsigned id_last, int unsigned latency);
+    burst_t item;
+    logic [AXI_ADDR_W-1:0] first;
+    logic [AXI_ADDR_W-1:0] last;
+    item.id = id;
+    item.addr = addr;
+    item.beats = int'(len) + 1;
+    item.ready = cycle + latency;
+    first = addr >> LINE_SHIFT << LINE_SHIFT;
+    last = first + (item.beats << LINE_SHIFT) - 1;
+    if ($isunknown({id, addr, len, size, burst, lock, cache, prot})) begin
+      violation($sformatf("%s with unknown fields at 0x%h", side, addr));
+    end
+    if (size != BEAT_SIZE || burst != BURST_INCR) begin
+      violation($sformatf("%s at 0x%h: size %0d burst %0d", side, addr, size, burst));
+    end
+    if (item.beats > AXI_MAX_BEATS) begin
+      violation($sformatf("%s at 0x%h: %0d beats", side, addr, item.beats));
+    end
+    if (first >> PAGE_SHIFT != last >> PAGE_SHIFT) begin
+      violation($sformatf("%s at 0x%h: %0d beats cross a 4 KiB boundary", side, addr, item.beats));
+    end
+    if (lock != 1'b0 || cache != CACHE_MODIFIABLE_BUFFERABLE || prot != 3'd0) begin
+      violation($sformatf("%s at 0x%h: lock %0d cache %0d prot %0d", side, addr, lock, cache, prot
+                ));
+    end
+    if (id > id_last && !(side == "aw" && (id == dv_pkg::ID_CMD_WR || id == dv_pkg::ID_DRAIN_WR))) begin
+      violation($sformatf("%s at 0x%h: id %0d", side, addr, id));
+    end
+    return item;
+  endfunction
+
+  // Merge one write beat under its strobes
+  function automatic void store(logic [AXI_ADDR_W-1:0] line, logic [AXI_DATA_W-1:0] data,
+                                logic [AXI_STRB_W-1:0] strobe);
+    logic [AXI_DATA_W-1:0] word;
+    word = lines.exists(line) ? lines[line] : '0;
+    for (int index = 0; index < AXI_STRB_W; index++) begin
+      if (strobe[index] === 1'b1) begin
+        word[8*index+:8] = data[8*index+:8];
+      end else if (strobe[index] !== 1'b0) begin
+        violation($sformatf("unknown strobe bit %0d at line 0x%h", index, line << LINE_SHIFT));
+      end
+    end
+    lines[line] = word;
+  endfunction
+
+  // Check the valids are known once the first reset has ended
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && was_reset && $isunknown(
+            {awvalid_s, wvalid_s, bready_s, arvalid_s, rready_s}
+        )) begin
+      violation("unknown valid or ready from the master");
+    end
+  end
+
+  // Channels
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_reset <= 1'b1;
+      cycle <= 0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+      rid <= '0;
+      rdata <= '0;
+      rresp <= '0;
+      rlast <= 1'b0;
+      read_queue.delete();
+      write_queue.delete();
+      response_queue.delete();
+      read_beat  = 0;
+      write_beat = 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Take read requests
+      if (arvalid_s === 1'b1 && arready) begin
+        read_queue.push_back(request(
+                             "ar",
+                             arid_s,
+                             araddr_s,
+                             arlen_s,
+                             arsize_s,
+                             arburst_s,
+                             arlock_s,
+                             arcache_s,
+                             arprot_s,
+                             READ_ID_LAST,
+                             READ_LATENCY
+                             ));
+      end
+      arready <= read_queue.size() < QUEUE_DEPTH && !stall();
+
+      // Send read beats
+      if (rvalid && rready_s === 1'b1) begin
+        read_beat++;
+        if (read_beat == read_queue[0].beats) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      if (!(rvalid && rready_s !== 1'b1)) begin
+        if (read_queue.size() > 0 && read_queue[0].ready <= cycle && !stall()) begin
+          automatic longint unsigned line = (read_queue[0].addr >> LINE_SHIFT) + read_beat;
+          rvalid <= 1'b1;
+          rid <= read_queue[0].id;
+          rdata <= lines.exists(line) ? lines[line] : '0;
+          rresp <= dv_pkg::AXI_RESP_OKAY;
+          rlast <= read_beat + 1 == read_queue[0].beats;
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+
+      // Take write requests
+      if (awvalid_s === 1'b1 && awready) begin
+        write_queue.push_back(request(
+                              "aw",
+                              awid_s,
+                              awaddr_s,
+                              awlen_s,
+                              awsize_s,
+                              awburst_s,
+                              awlock_s,
+                              awcache_s,
+                              awprot_s,
+                              WRITE_ID_LAST,
+                              WRITE_LATENCY
+                              ));
+      end
+      awready <= write_queue.size() < QUEUE_DEPTH && !stall();
+
+      // Take write beats for the oldest request
+      if (wvalid_s === 1'b1 && wready) begin
+        store((write_queue[0].addr >> LINE_SHIFT) + write_beat, wdata_s, wstrb_s);
+        write_beat++;
+        if (wlast_s !== (write_beat == write_queue[0].beats)) begin
+          violation($sformatf(
+                    "wlast %b on beat %0d of %0d at 0x%h",
+                    wlast_s,
+                    write_beat,
+                    write_queue[0].beats,
+                    write_queue[0].addr
+                    ));
+        end
+        if (write_beat == write_queue[0].beats) begin
+          automatic burst_t done = write_queue.pop_front();
+          done.ready = cycle + WRITE_LATENCY;
+          response_queue.push_back(done);
+          write_beat = 0;
+        end
+      end
+      wready <= write_queue.size() > 0 && !stall();
+
+      // Send write responses
+      if (bvalid && bready_s === 1'b1) begin
+        void'(response_queue.pop_front());
+      end
+      if (!(bvalid && bready_s !== 1'b1)) begin
+        if (response_queue.size() > 0 && response_queue[0].ready <= cycle && !stall()) begin
+          bvalid <= 1'b1;
+          bid <= response_queue[0].id;
+          bresp <= dv_pkg::AXI_RESP_OKAY;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
