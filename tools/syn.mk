@@ -251,31 +251,44 @@ $(addprefix pnr-xsim-,$(PNR_BLOCKS)): pnr-xsim-%:
 	else echo "xsim $*: FAILED, see $(call pnr_xsim_log,$*)"; tail -20 $(call pnr_xsim_log,$*); exit 1; fi
 
 # ---------------------------------------------------------------------------
-# Netlist tests: the reduced training top, synthesized, under the cocotb tests
-# of dv/tests/gate with the platform's cell models and no timing checks. The
-# netlist has about a million cells, and the simulator needs some 10 GB for it.
+# Netlist tests: the reduced training top, synthesized, in Poppy with the
+# platform's cell models and no timing checks.
+#
+# Both tests are SV testbenches. Poppy drops its compiled fast forms for the
+# rest of a run once the Python of a cocotb test starts inside it, and a
+# netlist then runs about a hundred times slower in four to six times the
+# memory. gate_job.py writes the job's start image and register program from
+# the model, and afterwards compares the final memory, record and registers
+# with the model.
 
 GATE_OUT := $(SYN_OUT)/gate
 GATE_NET := $(GATE_OUT)/syn/net.v
 GATE_PARAMS := TRAINING=1 ROWS=4 COLS=2 BANKS=4 BANK_WORDS=256
 GATE_ENV := NPU_TRAINING=1 NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=4 NPU_BANK_WORDS=256
+GATE_JOB := $(GATE_OUT)/job
+GATE_RESET := $(GATE_OUT)/reset
+GATE_SEED ?= 201
+GATE_RESET_SEED ?= 202
+GATE_TIMEOUT ?= 1800
 
 # The SRAM model of dv/tests/gate replaces the platform's, whose writes OR
 # into the old word
-define gate_test
-$1_KIND := cocotb
-$1_TOP := dv_npu_top
-$1_FILES = $(GATE_NET) $(SYN_CELL_MODELS) dv/tests/gate/fakeram7_256x256.sv
-$1_MODULE := test_gate_top
-$1_DIR := dv/tests/gate
-$1_TESTCASE := \.$2$$$$
-$1_ENV := $(GATE_ENV)
-$1_PLUSARGS := -nospecify $3
-$1_SEED := $4
-$1_TIMEOUT := 5400
+GATE_FILES := rtl/common/dv_pkg.sv $(GATE_NET) $(SYN_CELL_MODELS) dv/tests/gate/fakeram7_256x256.sv
+gate_job = env PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests/gate $(GATE_ENV) \
+  $(PYTHON) dv/tests/gate/gate_job.py $1 --out $(GATE_JOB) --seed $(GATE_SEED)
+
+# Simulate the netlist, showing the progress lines: $1 target, $2 top,
+# $3 testbench files and plusargs, $4 seed, $5 folder
+define gate_sim
+echo "$1: netlist simulation, log in $5/sim.log" && \
+set -o pipefail && start=$$(date +%s) && \
+if timeout $(GATE_TIMEOUT) /usr/bin/time -f '$1: %e s, %M KB peak' poppy sim --top $2 --timescale 1ns/1ps \
+    -nospecify --seed $4 $(GATE_FILES) $3 2>&1 | tee $5/sim.log \
+    | grep --line-buffered -E '^(cycle|out of reset|ring started|job done|axi memory|control|register|PASS|ERROR|$1:)' \
+    | sed -u '/^$1:/!s/^/$1: /'; \
+then echo "$1: simulation ended after $$(( $$(date +%s) - start )) s"; \
+else echo "$1: simulation FAILED after $$(( $$(date +%s) - start )) s, see $5/sim.log"; tail -20 $5/sim.log; exit 1; fi
 endef
-$(eval $(call gate_test,gate_top,gemm_vec_quant,,201))
-$(eval $(call gate_test,gate_reset,reset_from_x,+sram_x,202))
 
 .PHONY: gate-synth gate-test gate-reset
 
@@ -284,8 +297,16 @@ gate-synth: $(GATE_NET)
 $(GATE_NET): $(wildcard rtl/*/*.sv rtl/*/*.f syn/*.sdc)
 	@$(call syn_run,dv_npu_top,$(GATE_OUT)/syn,$(GATE_PARAMS),$(call syn_lists,dv_npu_top),$(call syn_sdc,dv_npu_top))
 
+# Prepare the job from the model, run it on the netlist, compare with the model
 gate-test: gate-synth
-	@$(call sim_test,gate_top)
+	@rm -rf $(GATE_JOB) && mkdir -p $(GATE_JOB)
+	@$(call gate_job,prepare)
+	@$(call gate_sim,gate-test,dv_gate_job_tb,dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv \
+	  +mem=$(GATE_JOB)/mem.hex +regs=$(GATE_JOB)/regs.txt +dump=$(GATE_JOB)/dump.txt,$(GATE_SEED),$(GATE_JOB))
+	@$(call gate_job,check)
 
+# Start from unknown flops, SRAM words and inputs
 gate-reset: gate-synth
-	@$(call sim_test,gate_reset)
+	@rm -rf $(GATE_RESET) && mkdir -p $(GATE_RESET)
+	@$(call gate_sim,gate-reset,dv_gate_reset_tb,dv/tests/gate/dv_gate_reset_tb.sv +sram_x,$(GATE_RESET_SEED),$(GATE_RESET))
+	@grep -q '^PASS' $(GATE_RESET)/sim.log || { echo "gate-reset: no PASS line, see $(GATE_RESET)/sim.log"; exit 1; }
