@@ -136,7 +136,11 @@ set figures [dict create \
   wc_setup [worst_slack -max -corner WC] \
   wc_hold [worst_slack -min -corner WC] \
   bc_setup [worst_slack -max -corner BC] \
-  bc_hold [worst_slack -min -corner BC]]
+  bc_hold [worst_slack -min -corner BC] \
+  wc_setup_tns [total_negative_slack -max -corner WC] \
+  wc_hold_tns [total_negative_slack -min -corner WC] \
+  bc_setup_tns [total_negative_slack -max -corner BC] \
+  bc_hold_tns [total_negative_slack -min -corner BC]]
 
 set channel [open signoff.json w]
 set items {}

@@ -11,7 +11,11 @@ module dv_stream_lane
     parameter bit SHARED = 1'b0,
     parameter int unsigned SHARED_DEPTH = 4,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
-    localparam int unsigned TAG_DEPTH = DATA_DEPTH + SCALE_DEPTH + (SHARED ? SHARED_DEPTH : 0),
+    // Reservations hold the tags in flight to the sum of the depths. A power
+    // of two keeps every read of the tag FIFO inside it.
+    localparam int unsigned TAG_DEPTH = 2 ** $clog2(
+        DATA_DEPTH + SCALE_DEPTH + (SHARED ? SHARED_DEPTH : 0)
+    ),
     localparam int unsigned TAG_W = SHARED ? 2 : 1,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1),
     localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1)
