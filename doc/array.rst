@@ -154,6 +154,11 @@ WSTRB covers exactly its columns. Rows are stored in the order of the tile
 walk. With ``acc=load`` the partial sums are still read from ``out_addr`` in
 the scratchpad, with the same ``out_pitch``.
 
+The drain keeps at most 16 stores outstanding. At a write latency of ``L``
+cycles it therefore stores at most 16 rows every ``L`` cycles, and tiles
+that drain faster than that hold the array until their rows have been
+sent.
+
 The descriptor retires once the B responses of all its stores have arrived.
 A store that gets SLVERR or DECERR does not stop it. It retires with
 ``ERR_OUT_WR_SLVERR`` or ``ERR_OUT_WR_DECERR`` and, as the faulting
@@ -521,9 +526,13 @@ The array runs its descriptors in issue order and starts the next one while
 the tiles of the previous one are still in the array. The BF16 format pair
 of the training build runs as a GEMM of one K-step per group of four
 elements. A GEMM retires when
-the last row of its last tile has been committed to the scratchpad. The
-drain does not write rows of the next descriptor until the previous one has
-retired.
+the last row of its last tile has been committed to the scratchpad, or with
+``out_kind`` 1 when the B responses of all its stores have arrived. The drain
+writes the rows of the next descriptor while the writes of earlier ones are
+still waiting for their commit or B response, so the array does not wait for
+the write latency. Up to four descriptors can wait to retire this way.
+Descriptors retire in issue order. After a descriptor retires with a store
+error, the engine reports no further descriptor until the abort.
 
 An abort stops the engine at the next block boundary. A tile that has
 started is closed with one block of zeros, because a PE needs the end of a

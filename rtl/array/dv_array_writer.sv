@@ -46,39 +46,63 @@ module dv_array_writer
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned MEM_COUNT_W = $clog2(MEM_WRITES + 1);
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned SEQ_W = 12;
+  localparam int unsigned RETIRE_DEPTH = 4;
 
-  logic                             row_valid;
+  typedef struct packed {
+    logic [DESC_INDEX_W-1:0] index;
+    logic [SEQ_W-1:0]        spm_mark;
+    logic [SEQ_W-1:0]        mem_mark;
+  } dv_writer_retire_t;
+
+  logic                                   row_valid;
   // The inference build uses no memory address
   /* verilator lint_off UNUSEDSIGNAL */
-  dv_out_row_t                      row_head;
+  dv_out_row_t                            row_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             row_pop;
-  logic                             row_to_mem;
-  logic                             row_to_spm;
+  logic                                   row_pop;
+  logic                                   row_to_mem;
+  logic                                   row_to_spm;
 
-  logic                             req_valid_q;
-  dv_spm_req_t                      req_q;
-  logic                             req_load;
-  logic                             req_take;
-  logic        [ OUTSTANDING_W-1:0] outstanding_q;
+  logic                                   req_valid_q;
+  dv_spm_req_t                            req_q;
+  logic                                   req_load;
+  logic                                   req_take;
+  logic              [ OUTSTANDING_W-1:0] outstanding;
+  logic              [         SEQ_W-1:0] spm_issued_q;
+  logic              [         SEQ_W-1:0] spm_acked_q;
+  logic              [         SEQ_W-1:0] spm_ahead;
+  logic                                   spm_reached;
 
-  logic                             mem_free;
+  logic                                   mem_free;
   // The inference build uses no memory address
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             mem_take;
+  logic                                   mem_take;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             mem_idle;
-  logic                             mem_error;
-  dv_err_e                          mem_code;
-  logic        [    AXI_ADDR_W-1:0] mem_fault;
+  logic                                   mem_idle;
+  logic                                   mem_error;
+  dv_err_e                                mem_code;
+  logic              [    AXI_ADDR_W-1:0] mem_fault;
+  logic              [         SEQ_W-1:0] mem_error_seq;
+  logic              [         SEQ_W-1:0] mem_issued;
+  logic              [         SEQ_W-1:0] mem_acked;
+  logic              [         SEQ_W-1:0] mem_ahead;
+  logic              [         SEQ_W-1:0] error_behind;
+  logic                                   mem_reached;
+  logic                                   head_error;
 
-  logic                             done_wait_q;
-  logic        [  DESC_INDEX_W-1:0] done_index_q;
-  logic                             done_fire;
+  logic                                   retire_push;
+  logic                                   retire_in_ready;
+  logic                                   retire_valid;
+  dv_writer_retire_t                      retire_in;
+  dv_writer_retire_t                      retire_head;
+  logic                                   retire_pop;
+  logic                                   stop_q;
+  logic                                   done_fire;
 
-  logic        [               4:0] row_offset;
-  logic        [SPM_WORD_BYTES-1:0] row_mask;
-  logic        [SPM_WORD_BYTES-1:0] col_bytes;
+  logic              [               4:0] row_offset;
+  logic              [SPM_WORD_BYTES-1:0] row_mask;
+  logic              [SPM_WORD_BYTES-1:0] col_bytes;
 
   // Drained rows in order
   dv_fifo #(
@@ -96,7 +120,7 @@ module dv_array_writer
       .count    (writer_drain_row_count)
   );
 
-  // Hold rows of the next descriptor until the last one has retired
+  // Pop rows in order. A descriptor's last row also needs room in the retire queue.
   assign row_to_mem = TRAINING && row_head.mem && row_head.write;
   assign row_to_spm = !row_head.mem && row_head.write;
   assign req_load   = !req_valid_q || spm_writer_req_ready;
@@ -105,7 +129,7 @@ module dv_array_writer
     if (row_valid) begin
       if (flush) begin
         row_pop = 1'b1;
-      end else if (!done_wait_q) begin
+      end else if (!row_head.desc_last || retire_in_ready) begin
         row_pop = row_to_mem ? mem_free : (row_to_spm ? req_load : 1'b1);
       end
     end
@@ -144,14 +168,18 @@ module dv_array_writer
   assign writer_spm_req_valid = req_valid_q;
   assign writer_spm_req = req_q;
 
-  // Count scratchpad writes until their commit
+  // Number scratchpad writes as issued and as committed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding_q <= '0;
+      spm_issued_q <= '0;
+      spm_acked_q  <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OUTSTANDING_W'(req_take) - OUTSTANDING_W'(spm_writer_rsp.wdone);
+      spm_issued_q <= spm_issued_q + SEQ_W'(req_take);
+      spm_acked_q  <= spm_acked_q + SEQ_W'(spm_writer_rsp.wdone);
     end
   end
+
+  assign outstanding = OUTSTANDING_W'(spm_issued_q - spm_acked_q);
 
   // Result stores to system memory
   if (TRAINING) begin : g_mem
@@ -169,9 +197,14 @@ module dv_array_writer
     logic                         error_q;
     dv_err_e                      code_q;
     logic       [ AXI_ADDR_W-1:0] fault_q;
+    logic       [      SEQ_W-1:0] error_seq_q;
+    logic       [      SEQ_W-1:0] issued_q;
+    logic       [      SEQ_W-1:0] acked_q;
     logic       [            5:0] beat_offset;
     logic       [ BEAT_BYTES-1:0] beat_mask;
     logic                         b_error;
+    logic                         error_clear;
+    logic                         error_take;
 
     // Send one single-beat burst per row, AW and W together
     assign mem_free = !aw_valid_q && !w_valid_q && (pending_q != MEM_COUNT_W'(MEM_WRITES));
@@ -219,8 +252,12 @@ module dv_array_writer
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q <= '0;
+        issued_q  <= '0;
+        acked_q   <= '0;
       end else begin
         pending_q <= pending_q + MEM_COUNT_W'(mem_take) - MEM_COUNT_W'(mux_writer_b_valid);
+        issued_q  <= issued_q + SEQ_W'(mem_take);
+        acked_q   <= acked_q + SEQ_W'(mux_writer_b_valid);
       end
     end
 
@@ -241,28 +278,43 @@ module dv_array_writer
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    // Keep the first error of the descriptor
+    // Keep the first failing burst in store order with its number. Responses
+    // arrive in order on the one ID, so the number tells which descriptor owns it.
     assign b_error = mux_writer_b_valid && (mux_writer_b.resp[1] == 1'b1);
+    assign error_clear = flush || (done_fire && head_error);
+    assign error_take = b_error && !error_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         error_q <= 1'b0;
         code_q  <= ERR_NONE;
         fault_q <= '0;
-      end else if (done_fire || flush) begin
+      end else if (error_clear) begin
         error_q <= 1'b0;
         code_q  <= ERR_NONE;
         fault_q <= '0;
-      end else if (b_error && !error_q) begin
+      end else if (error_take) begin
         error_q <= 1'b1;
         code_q  <= (mux_writer_b.resp == AXI_RESP_DECERR) ? ERR_OUT_WR_DECERR : ERR_OUT_WR_SLVERR;
         fault_q <= fault_head;
       end
     end
 
-    assign mem_idle  = !aw_valid_q && !w_valid_q && (pending_q == '0);
-    assign mem_error = error_q;
-    assign mem_code  = code_q;
-    assign mem_fault = fault_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        error_seq_q <= '0;
+      end else if (!error_clear && error_take) begin
+        error_seq_q <= acked_q;
+      end
+    end
+
+    assign mem_idle      = !aw_valid_q && !w_valid_q && (pending_q == '0);
+    assign mem_error     = error_q;
+    assign mem_code      = code_q;
+    assign mem_fault     = fault_q;
+    assign mem_error_seq = error_seq_q;
+    assign mem_issued    = issued_q;
+    assign mem_acked     = acked_q;
 
 
   end else begin : g_no_mem
@@ -271,6 +323,9 @@ module dv_array_writer
     assign mem_error = 1'b0;
     assign mem_code = ERR_NONE;
     assign mem_fault = '0;
+    assign mem_error_seq = '0;
+    assign mem_issued = '0;
+    assign mem_acked = '0;
     assign writer_mux_aw_valid = 1'b0;
     assign writer_mux_aw = '0;
     assign writer_mux_w_valid = 1'b0;
@@ -278,31 +333,61 @@ module dv_array_writer
     assign writer_mux_b_ready = 1'b1;
   end
 
-  // Retire a descriptor once its last write has committed
-  assign done_fire = done_wait_q && !flush && !req_valid_q && (outstanding_q == '0) && mem_idle;
+  // Queue each descriptor behind its last row with the numbers of its last writes,
+  // so the next descriptor's rows go on while its responses are outstanding
+  assign retire_push        = row_pop && !flush && row_head.desc_last;
+  assign retire_in.index    = row_head.index;
+  assign retire_in.spm_mark = spm_issued_q + SEQ_W'(req_take);
+  assign retire_in.mem_mark = mem_issued + SEQ_W'(mem_take);
 
+  dv_fifo #(
+      .WIDTH($bits(dv_writer_retire_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retire_push),
+      .in_ready (retire_in_ready),
+      .in_data  (retire_in),
+      .out_valid(retire_valid),
+      .out_ready(retire_pop),
+      .out_data (retire_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Compare sequence numbers by the sign of their difference, because they wrap
+  assign spm_ahead    = spm_acked_q - retire_head.spm_mark;
+  assign mem_ahead    = mem_acked - retire_head.mem_mark;
+  assign error_behind = retire_head.mem_mark - mem_error_seq - SEQ_W'(1);
+  assign spm_reached  = !spm_ahead[SEQ_W-1];
+  assign mem_reached  = !mem_ahead[SEQ_W-1];
+  assign head_error   = mem_error && !error_behind[SEQ_W-1];
+
+  // Retire the oldest descriptor once its writes have committed or been answered
+  assign done_fire  = retire_valid && !flush && !stop_q && spm_reached && mem_reached;
+  assign retire_pop = done_fire || flush;
+
+  // Report nothing after a store error until the abort, which drops the rest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_wait_q  <= 1'b0;
-      done_index_q <= '0;
-    end else if (flush) begin
-      done_wait_q <= 1'b0;
-    end else if (row_pop && row_head.desc_last) begin
-      done_wait_q  <= 1'b1;
-      done_index_q <= row_head.index;
-    end else if (done_fire) begin
-      done_wait_q <= 1'b0;
+      stop_q <= 1'b0;
+    end else if (flush || writer_idle) begin
+      stop_q <= 1'b0;
+    end else if (done_fire && head_error) begin
+      stop_q <= 1'b1;
     end
   end
 
   assign writer_cmd_done_valid = done_fire;
   always_comb begin
     writer_cmd_done            = '0;
-    writer_cmd_done.index      = done_index_q;
-    writer_cmd_done.error      = mem_error;
-    writer_cmd_done.code       = mem_code;
-    writer_cmd_done.fault_addr = mem_fault;
+    writer_cmd_done.index      = retire_head.index;
+    writer_cmd_done.error      = head_error;
+    writer_cmd_done.code       = head_error ? mem_code : ERR_NONE;
+    writer_cmd_done.fault_addr = head_error ? mem_fault : '0;
   end
-  assign writer_idle = !row_valid && !req_valid_q && (outstanding_q == '0) && !done_wait_q && mem_idle;
+  assign writer_idle = !row_valid && !req_valid_q && (outstanding == '0) && !retire_valid && mem_idle;
 
 endmodule

@@ -23,6 +23,10 @@ module dv_array_checker
     input dv_spm_req_t                  array_spm_drain_req,
     input logic         [ROWS-1:0][1:0] drain_pending,
     input logic         [     5:0]      writer_outstanding,
+    input logic                         writer_head_committed,
+    input logic                         writer_retire_valid,
+    input logic         [    11:0]      writer_spm_ahead,
+    input logic         [    11:0]      writer_mem_ahead,
     input dv_spm_rsp_t                  spm_array_drain_rsp,
     input logic                         array_mux_aw_valid,
     input logic                         mux_array_aw_ready,
@@ -109,10 +113,19 @@ module dv_array_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       6'(spm_array_drain_rsp.wdone) <= writer_outstanding);
 
-  // Report done only for committed writes and never in an abort
+  // Report done only once the oldest descriptor's writes are in, and never in an abort
   a_done_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_cmd_done_valid |-> writer_outstanding == '0 && !cmd_array_abort);
+      array_cmd_done_valid |-> writer_head_committed && !cmd_array_abort);
+
+  // Keep the waiting descriptor's write numbers well inside half their range, so
+  // that the sign of a difference orders them
+  a_spm_sequence_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_retire_valid |-> writer_spm_ahead < 12'd1024 || writer_spm_ahead >= 12'd4032);
+  a_mem_sequence_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_retire_valid |-> writer_mem_ahead < 12'd1024 || writer_mem_ahead >= 12'd4080);
 
   // Stay quiet while idle
   a_idle_quiet :

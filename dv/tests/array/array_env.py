@@ -82,6 +82,8 @@ class AxiWriteModel:
         self.aws = deque()
         self.ws = deque()
         self.responses = deque()
+        self.answered = []
+        self.taken = []
         self.cycle = 0
         self.bursts = 0
 
@@ -98,7 +100,12 @@ class AxiWriteModel:
             self.cycle += 1
             due = self.responses and self.responses[0][0] <= self.cycle
             dut.axi_b_valid.value = int(bool(due))
-            dut.axi_b_resp.value = self.responses.popleft()[1] if due else 0
+            if due:
+                _, resp, addr = self.responses.popleft()
+                self.answered.append((self.cycle, addr, resp))
+                dut.axi_b_resp.value = resp
+            else:
+                dut.axi_b_resp.value = 0
             aw_ready = int(self.rng.random() >= self.stall)
             w_ready = int(self.rng.random() >= self.stall)
             dut.axi_aw_ready.value = aw_ready
@@ -115,6 +122,7 @@ class AxiWriteModel:
                 assert int(dut.axi_aw_len.value) == 0 and int(dut.axi_aw_size.value) == 6
                 assert int(dut.axi_aw_burst.value) == 1 and int(dut.axi_aw_id.value) == 33
                 self.aws.append(int(dut.axi_aw_addr.value))
+                self.taken.append((self.cycle, int(dut.axi_aw_addr.value)))
             if int(dut.axi_w_valid.value) and w_ready:
                 assert int(dut.axi_w_last.value) == 1
                 self.ws.append((int(dut.axi_w_data.value), int(dut.axi_w_strb.value)))
@@ -135,7 +143,7 @@ class AxiWriteModel:
                             assert base + b >= addr, "strobe below the burst address"
                             self.mem[base + b] = raw[b]
                 last = self.responses[-1][0] if self.responses else 0
-                self.responses.append((max(last + 1, self.cycle + self.rng.randint(*self.delay)), resp))
+                self.responses.append((max(last + 1, self.cycle + self.rng.randint(*self.delay)), resp, addr))
                 self.bursts += 1
 
 

@@ -483,7 +483,7 @@ async def gemm_out_mem(dut):
         await engine.issue(index, case.descriptor())
     await engine.wait_done(len(cases), 100000)
     assert [d[0] for d in engine.done] == [0, 1, 2] and not any(d[1] for d in engine.done)
-    assert all(d[5] == 0 for d in engine.done), "done before every store response"
+    check_store_retire(engine, [(i, c) for i, (c, _) in enumerate(cases)], cols)
     bursts = sum(c.m * -(-c.n // cols) for c, _ in cases)
     assert engine.axi.bursts == bursts, f"{engine.axi.bursts} store bursts, expected one per row of a tile ({bursts})"
     assert np.array_equal(engine.spm.image.data, spm_before), "a store to memory wrote the scratchpad"
@@ -514,6 +514,119 @@ async def gemm_out_mem(dut):
         assert pending == 0, "done before every store response"
         dut._log.info("store error %#x reported with fault address %#x after every response", code, fault)
         await engine.wait_idle(2000)
+
+
+def store_range(case):
+    return case.out_mem_addr, case.out_mem_addr + case.m * case.out_pitch
+
+
+def check_store_retire(engine, indexed_cases, cols):
+    """Each descriptor retires after the B responses of all of its own stores,
+    which the write model tells apart by address."""
+    done_cycle = {d[0]: d[2] for d in engine.done}
+    for index, case in indexed_cases:
+        lo, hi = store_range(case)
+        answered = [c for c, a, _ in engine.axi.answered if lo <= a < hi]
+        bursts = case.m * -(-case.n // cols)
+        assert len(answered) == bursts, f"descriptor {index}: {len(answered)} store responses, expected {bursts}"
+        assert max(answered) < done_cycle[index], (
+            f"descriptor {index} retired at cycle {done_cycle[index]}, before its last B response at {max(answered)}")
+
+
+@cocotb.test()
+async def out_mem_overlap(dut):
+    """Two GEMMs that store to memory, back to back with 400-cycle write
+    responses: the second runs while the first waits. Then SLVERR on the
+    first of another pair while the second runs, and an abort."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "out_kind 1 needs the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 17)
+    engine.axi.delay = (400, 400)
+    rng = np.random.default_rng(SEED + 17)
+    alloc = Allocator()
+
+    # Build two disjoint GEMMs of several tiles each
+    def gemm_pair(base):
+        pair = []
+        for index in range(2):
+            case = GemmCase(fm.FMT_E4M3, fm.FMT_E2M3, 2 * rows + 1, 2 * cols + 3, 64, out_kind=1,
+                            out_mem_addr=base + index * 0x10_0000, out_pitch=0x200)
+            place_gemm(engine.spm, case, alloc, rng)
+            pair.append((case, expected_c(engine.spm, case)))
+        return pair
+
+    def stored_c(case):
+        got = np.zeros((case.m, case.n), dtype=np.uint32)
+        for m in range(case.m):
+            got[m] = np.frombuffer(engine.axi.read(case.out_mem_addr + m * case.out_pitch, 4 * case.n), dtype="<u4")
+        return got
+
+    # Run the first pair to the end
+    dut._log.info("issuing two GEMMs with out_kind 1 at 400-cycle write latency")
+    pair = gemm_pair(0x4_0000_0000)
+    for index, (case, _) in enumerate(pair):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(2, 100000)
+    assert [d[0] for d in engine.done] == [0, 1] and not any(d[1] for d in engine.done)
+    for case, expected in pair:
+        bad = np.argwhere(stored_c(case) != expected)
+        assert bad.size == 0, f"{len(bad)} stored results differ, first at {bad[0]}"
+    check_store_retire(engine, [(0, pair[0][0]), (1, pair[1][0])], cols)
+
+    # Check that the second stored while the first waited for its responses
+    first_lo, first_hi = store_range(pair[0][0])
+    second_lo, second_hi = store_range(pair[1][0])
+    first_last_b = max(c for c, a, _ in engine.axi.answered if first_lo <= a < first_hi)
+    second_first_aw = min(c for c, a in engine.axi.taken if second_lo <= a < second_hi)
+    dut._log.info("second GEMM's first store at cycle %d, first GEMM's last B response at %d",
+                  second_first_aw, first_last_b)
+    assert second_first_aw < first_last_b, (
+        f"the second GEMM stored first at cycle {second_first_aw}, not before the first's last B response "
+        f"at {first_last_b}")
+    await engine.wait_idle(2000)
+
+    # SLVERR on a row of the first of the next pair, answered while the second runs
+    pair = gemm_pair(0x5_0000_0000)
+    bad_addr = pair[0][0].out_mem_addr + 5 * pair[0][0].out_pitch
+    engine.axi.add_error(bad_addr, bad_addr + 32, 2)
+    for index, (case, _) in enumerate(pair):
+        await engine.issue(2 + index, case.descriptor())
+    await engine.wait_done(3, 100000)
+    _, error, _, code, fault, _ = engine.done[2]
+    assert error == 1 and code == 0x14, f"store error reported as {error}, {code:#x}"
+    assert fault == bad_addr, f"fault address {fault:#x}, expected {bad_addr:#x}"
+    second_lo, second_hi = store_range(pair[1][0])
+    assert any(second_lo <= a < second_hi for _, a in engine.axi.taken), "the second GEMM had not stored yet"
+    dut._log.info("SLVERR reported with fault address %#x while the second GEMM stored", fault)
+
+    # Abort as the command processor does, and check that no store starts after it
+    await RisingEdge(dut.clk)
+    dut.abort.value = 1
+    abort_cycle = engine.axi.cycle
+    await RisingEdge(dut.clk)
+    await engine.wait_idle(4000)
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    late = [(c, a) for c, a in engine.axi.taken if c > abort_cycle + 1]
+    assert len(late) <= 1, f"{len(late)} stores taken after the abort: {late[:4]}"
+    assert len(engine.done) == 3, f"{len(engine.done) - 3} descriptors reported after the store error"
+    assert not engine.axi.responses, "engine idle with store responses outstanding"
+    dut._log.info("abort left %d store(s) that were already waiting for ready", len(late))
+
+    # Run one more GEMM after the abort
+    engine.axi.delay = (2, 12)
+    case = GemmCase(fm.FMT_MXINT8, fm.FMT_MXINT8, rows + 3, cols + 1, 40, out_kind=1,
+                    out_mem_addr=0x6_0000_0000, out_pitch=0x100)
+    place_gemm(engine.spm, case, alloc, rng)
+    expected = expected_c(engine.spm, case)
+    await engine.issue(4, case.descriptor())
+    await engine.wait_done(4, 100000)
+    assert engine.done[3][0] == 4 and engine.done[3][1] == 0, f"done {engine.done[3]} after the abort"
+    bad = np.argwhere(stored_c(case) != expected)
+    assert bad.size == 0, f"{len(bad)} stored results differ after the abort, first at {bad[0]}"
+    check_store_retire(engine, [(4, case)], cols)
+    dut._log.info("GEMM after the abort stored %d results that match the model", case.m * case.n)
 
 
 def transposed_name(case):
