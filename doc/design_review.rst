@@ -242,6 +242,19 @@ regression today.
        memory starts only after that one's last B response, so the array
        idles for the write latency.
      - Medium
-     - None yet.
-     - ``top_overlap_store_latency``
-     - Fails, listed as a known issue
+     - The writer numbers its scratchpad writes and its stores, queues each
+       descriptor's last numbers in a four-entry retire FIFO and retires the
+       oldest once its commits and B responses are in, so the next
+       descriptor drains meanwhile.
+     - ``top_overlap_store_latency``, ``array_out_mem_overlap``
+     - Runs
+   * - 25
+     - A merge operand registered a stage early made the accumulator's
+       reversed difference take the block value unshifted, which is wrong
+       when a block exponent below 1 meets a subnormal phase (extreme
+       scales).
+     - High
+     - The reversed difference shifts its operand as the forward one does.
+       A unit test rounds the largest subnormal up to the smallest normal.
+     - ``top_corners``, ``pe_training`` (``test_subnormal_round_up``)
+     - Runs
