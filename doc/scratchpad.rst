@@ -282,9 +282,13 @@ this harness within 25 minutes.
 ========== ========================================== ====== ======== =========
 Task       Window                                     Depth  Result   Time
 ========== ========================================== ====== ======== =========
-``slots2`` 2 banks, 2 entries, 4 requests in flight   12     Passed   10 s
-``slots4`` 2 banks, 4 entries, 8 requests in flight   12     Passed   408 s
+``slots2`` 2 banks, 2 entries, 4 requests in flight   12     Passed   8 s
+``slots4`` 2 banks, 4 entries, 8 requests in flight   12     Passed   130 s
 ========== ========================================== ====== ======== =========
 
 The bound checker ``dv_spm_window_checker`` asserts the same rules on both
-DMA write windows in every scratchpad and top-level test.
+DMA write windows in every scratchpad and top-level test. It also checks
+that the entries allowed to compete are exactly those that the order of
+their tags allows, because the window keeps that order as a matrix of
+blocking entries set at each push, and that its oldest tag in flight,
+which it keeps one-hot, is exactly one tag.

@@ -28,44 +28,43 @@ module dv_spm_window
 );
 
   localparam int unsigned COUNT_W = $clog2(TAGS + 1);
-  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned RETIRE_MAX = 3;
   localparam int unsigned MERGE_STAGES = 3;
 
-  dv_spm_req_t                    slot_req_q      [       SLOTS];
-  logic        [      BANK_W-1:0] slot_bank_q     [       SLOTS];
-  logic        [       TAG_W-1:0] slot_tag_q      [       SLOTS];
-  logic        [       TAG_W-1:0] slot_rank       [       SLOTS];
-  logic        [       AGE_W-1:0] slot_age_q      [       SLOTS];
-  logic        [       SLOTS-1:0] slot_valid_q;
-  logic        [       SLOTS-1:0] slot_write_q;
-  logic        [       SLOTS-1:0] slot_partial_q;
-  logic        [       SLOTS-1:0] slot_eligible;
-  logic        [       SLOTS-1:0] slot_grant;
-  logic        [       SLOTS-1:0] slot_push;
-  logic        [       SLOTS-1:0] select_q        [       BANKS];
-  logic        [        TAGS-1:0] tag_write_q;
-  logic        [        TAGS-1:0] tag_done_q;
-  logic        [        TAGS-1:0] tag_full_q;
-  logic        [        TAGS-1:0] tag_merge_q     [MERGE_STAGES];
-  logic        [        TAGS-1:0] tag_full_grant;
-  logic        [        TAGS-1:0] tag_merge_grant;
-  logic        [        TAGS-1:0] tag_ready;
-  logic        [        TAGS-1:0] tag_retire;
-  logic        [       TAG_W-1:0] tag_alloc_q;
-  logic        [       TAG_W-1:0] tag_retire_q;
-  logic        [     COUNT_W-1:0] tag_count_q;
-  logic        [SLOT_COUNT_W-1:0] slot_count_q;
-  logic        [SLOT_COUNT_W-1:0] grant_count;
-  logic                           open_q;
-  logic                           push;
-  logic        [      SLOT_W-1:0] free_slot;
-  logic        [             1:0] retire_count;
-  logic        [             1:0] retire_writes;
+  dv_spm_req_t               slot_req_q      [       SLOTS];
+  logic        [ BANK_W-1:0] slot_bank_q     [       SLOTS];
+  logic        [  TAG_W-1:0] slot_tag_q      [       SLOTS];
+  logic        [  SLOTS-1:0] slot_blocked_q  [       SLOTS];
+  logic        [  SLOTS-1:0] push_blocked;
+  logic        [ BANK_W-1:0] push_bank;
+  logic        [  AGE_W-1:0] slot_age_q      [       SLOTS];
+  logic        [  SLOTS-1:0] slot_valid_q;
+  logic        [  SLOTS-1:0] slot_write_q;
+  logic        [  SLOTS-1:0] slot_partial_q;
+  logic        [  SLOTS-1:0] slot_eligible;
+  logic        [  SLOTS-1:0] slot_grant;
+  logic        [  SLOTS-1:0] slot_push;
+  logic        [  SLOTS-1:0] select_q        [       BANKS];
+  logic        [   TAGS-1:0] tag_write_q;
+  logic        [   TAGS-1:0] tag_done_q;
+  logic        [   TAGS-1:0] tag_full_q;
+  logic        [   TAGS-1:0] tag_merge_q     [MERGE_STAGES];
+  logic        [   TAGS-1:0] tag_full_grant;
+  logic        [   TAGS-1:0] tag_merge_grant;
+  logic        [   TAGS-1:0] tag_ready;
+  logic        [   TAGS-1:0] tag_retire;
+  logic        [  TAG_W-1:0] tag_alloc_q;
+  logic        [   TAGS-1:0] retire_head_q;
+  logic        [   TAGS-1:0] retire_at       [RETIRE_MAX+1];
+  logic        [COUNT_W-1:0] tag_count_q;
+  logic                      open_q;
+  logic                      push;
+  logic        [ SLOT_W-1:0] free_slot;
+  logic        [        1:0] retire_count;
+  logic        [        1:0] retire_writes;
 
   // Accept out of reset, with a free slot and a free tag, all from flops
-  assign spm_port_ready = open_q && (slot_count_q != SLOT_COUNT_W'(SLOTS)) &&
-      (tag_count_q != COUNT_W'(TAGS));
+  assign spm_port_ready = open_q && (slot_valid_q != '1) && (tag_count_q != COUNT_W'(TAGS));
   assign push = port_spm_valid && spm_port_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,26 +91,24 @@ module dv_spm_window
     end
   end
 
-  // Rank each waiting slot by its tag, 0 for the oldest request in flight
+  // Let a slot compete when no older waiting slot shares its bank and no
+  // older read is waiting. A read competes only as the oldest waiting slot,
+  // so reads return in request order and never pass a write. Every slot
+  // that waits at a push is older than the new request, so the slots that
+  // block it are known then and kept in flops, which keeps the tag
+  // arithmetic off the path through the bank arbiters.
+  assign push_bank = port_spm_req.addr[BANK_W-1:0] ^ port_spm_req.addr[2*BANK_W-1:BANK_W];
+
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_rank[s] = slot_tag_q[s] - tag_retire_q;
+    for (int t = 0; t < SLOTS; t++) begin
+      push_blocked[t] = slot_valid_q[t] &&
+          ((slot_bank_q[t] == push_bank) || !slot_write_q[t] || !port_spm_req.write);
     end
   end
 
-  // Let a slot compete when no older waiting slot shares its bank and no
-  // older read is waiting. A read competes only as the oldest waiting slot,
-  // so reads return in request order and never pass a write.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_eligible[s] = slot_valid_q[s];
-      for (int t = 0; t < SLOTS; t++) begin
-        if ((t != s) && slot_valid_q[t] && (slot_rank[t] < slot_rank[s])) begin
-          if ((slot_bank_q[t] == slot_bank_q[s]) || !slot_write_q[t] || !slot_write_q[s]) begin
-            slot_eligible[s] = 1'b0;
-          end
-        end
-      end
+      slot_eligible[s] = slot_valid_q[s] && (slot_blocked_q[s] == '0);
     end
   end
 
@@ -130,17 +127,15 @@ module dv_spm_window
   end
 
   always_comb begin
-    grant_count = '0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_grant[s] = slot_eligible[s] && bank_window_grant[slot_bank_q[s]];
-      grant_count   = grant_count + SLOT_COUNT_W'(slot_grant[s]);
     end
   end
 
   // Remember which slot each bank saw, for the bank to pull next cycle. A
   // granted slot is freed at the grant, and a new request cannot be written
-  // into it before that pull, because the push needs the count that the
-  // grant has just lowered.
+  // into it before that pull, because the push needs the valid bit that the
+  // grant has just cleared.
   for (genvar b = 0; b < BANKS; b++) begin : g_select
     always_ff @(posedge clk) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -188,20 +183,26 @@ module dv_spm_window
   // of the write at the earliest.
   assign tag_ready = tag_done_q | tag_full_q | tag_merge_q[MERGE_STAGES-1];
 
+  // The oldest tag in flight is kept one-hot, so that the tags after it
+  // are wires and no adder or wide select sits on the retire path
+  always_comb begin
+    for (int r = 0; r <= RETIRE_MAX; r++) begin
+      retire_at[r] = (retire_head_q << r) | (retire_head_q >> (TAGS - r));
+    end
+  end
+
   always_comb begin
     logic run;
-    logic [TAG_W-1:0] index;
     run = 1'b1;
     tag_retire = '0;
     retire_count = '0;
     retire_writes = '0;
     for (int r = 0; r < RETIRE_MAX; r++) begin
-      index = tag_retire_q + TAG_W'(r);
-      run   = run && (tag_count_q > COUNT_W'(r)) && tag_ready[index];
+      run = run && (tag_count_q > COUNT_W'(r)) && ((tag_ready & retire_at[r]) != '0);
       if (run) begin
-        tag_retire[index] = 1'b1;
+        tag_retire = tag_retire | retire_at[r];
         retire_count = retire_count + 1'b1;
-        retire_writes = retire_writes + 2'(tag_write_q[index]);
+        retire_writes = retire_writes + 2'((tag_write_q & retire_at[r]) != '0);
       end
     end
   end
@@ -234,7 +235,7 @@ module dv_spm_window
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_push[s]) begin
         slot_req_q[s] <= port_spm_req;
-        slot_bank_q[s] <= port_spm_req.addr[BANK_W-1:0] ^ port_spm_req.addr[2*BANK_W-1:BANK_W];
+        slot_bank_q[s] <= push_bank;
         slot_tag_q[s] <= tag_alloc_q;
         slot_write_q[s] <= port_spm_req.write;
         slot_partial_q[s] <= port_spm_req.write && (port_spm_req.mask != '1);
@@ -242,8 +243,25 @@ module dv_spm_window
     end
   end
 
-  // Track slot state
+  // Track slot state. A push sets the slots that block the new request, and
+  // a grant unblocks every slot that waited for it. The matrix holds waiting
+  // slots only, so that the valid bits, which every slot reads, stay off
+  // the path through the bank arbiters.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_blocked_q[s] <= '0;
+      end else begin
+        for (int t = 0; t < SLOTS; t++) begin
+          if (slot_push[s]) begin
+            slot_blocked_q[s][t] <= push_blocked[t] && !slot_grant[t];
+          end else if (slot_grant[t]) begin
+            slot_blocked_q[s][t] <= 1'b0;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_valid_q[s] <= 1'b0;
@@ -264,21 +282,19 @@ module dv_spm_window
     end
   end
 
-  // Advance tags, count slots and tags, and report commits
+  // Advance and count tags, and report commits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_alloc_q <= '0;
-      tag_retire_q <= '0;
+      retire_head_q <= TAGS'(1);
       tag_count_q <= '0;
-      slot_count_q <= '0;
       window_port_wdone <= '0;
     end else begin
       if (push) begin
         tag_alloc_q <= tag_alloc_q + 1'b1;
       end
-      tag_retire_q <= tag_retire_q + TAG_W'(retire_count);
+      retire_head_q <= retire_at[retire_count];
       tag_count_q <= tag_count_q + COUNT_W'(push) - COUNT_W'(retire_count);
-      slot_count_q <= slot_count_q + SLOT_COUNT_W'(push) - grant_count;
       window_port_wdone <= retire_writes;
     end
   end

@@ -25,9 +25,9 @@ module dv_quant_conv
   logic signed    [10:0] elem_log2;
   logic signed    [11:0] elem_eq;
   logic signed    [11:0] elem_under;
-  logic signed    [11:0] elem_drop;
-  logic           [ 4:0] elem_norm;
-  logic signed    [11:0] elem_sr_drop;
+  logic signed    [11:0] elem_over;
+  logic           [ 3:0] elem_short;
+  logic signed    [11:0] elem_sr_room;
   logic                  elem_zero;
 
   logic                  sign_c2;
@@ -87,28 +87,43 @@ module dv_quant_conv
     end
   end
 
-  // Place the kept bits: drop = 23 - mbits + max(0, emin - eq)
+  // Place the kept bits. The significand drops drop = 23 - mbits + max(0, under) bits, with
+  // under = emin - eq, and keeps them left of bit 32 of the rounding frame. The shifts and
+  // the test drop > 32 are taken from sums of the operands side by side, because a chain
+  // of the eq, under, drop and compare steps misses the clock.
   assign elem_eq = 12'(elem_log2) - 12'(conv_exp_c1);
-  assign elem_under = 12'(signed'(conv_par_c1.emin)) - elem_eq;
-  assign elem_drop = 12'sd23 - 12'(signed'({1'b0, conv_par_c1.mbits})) +
-      ((elem_under > 0) ? elem_under : 12'sd0);
+  assign elem_under = 12'(signed'(conv_par_c1.emin)) + 12'(conv_exp_c1) - 12'(elem_log2);
 
-  // Count stochastic-rounding drops on the significand before normalization
-  assign elem_norm = (elem_exp == '0) ? (5'd23 - elem_msb) : 5'd0;
-  assign elem_sr_drop = elem_drop - 12'(elem_norm);
+  // Find drop - 32 and 32 - drop, for under > 0
+  assign elem_over = 12'(signed'(conv_par_c1.emin)) + 12'(conv_exp_c1) - 12'(elem_log2) -
+      12'(signed'({1'b0, conv_par_c1.mbits})) - 12'sd9;
+  assign elem_short = 4'(12'(elem_log2) - 12'(signed'(conv_par_c1.emin)) - 12'(conv_exp_c1) +
+                        12'(signed'({1'b0, conv_par_c1.mbits})) + 12'sd9);
+
+  // Count stochastic-rounding drops on the significand before normalization. For a
+  // subnormal input, drop - (23 - msb) > 32 reduces to emin + exp + 117 - mbits > 0.
+  assign elem_sr_room = 12'(signed'(conv_par_c1.emin)) + 12'(conv_exp_c1) + 12'sd117 -
+      12'(signed'({1'b0, conv_par_c1.mbits}));
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      sign_c2  <= elem_sign;
-      sig_c2   <= elem_sig;
-      shift_c2 <= (elem_drop > 12'sd32) ? 4'd0 : 4'(12'sd32 - elem_drop);
-      rshift_c2 <= (elem_drop > 12'sd32) ? 5'(elem_drop - 12'sd32) : 5'd0;
-      zero_c2  <= elem_zero || (conv_sr_c1 ? (elem_sr_drop > 12'sd32) : (elem_drop > 12'sd32));
-      sr_c2    <= conv_sr_c1;
-      rand_c2  <= conv_rand_c1;
-      nan_c2   <= conv_nan_c1;
-      eff_c2   <= (elem_under < 0) ? elem_eq : 12'(signed'(conv_par_c1.emin));
-      par_c2   <= conv_par_c1;
+      sign_c2 <= elem_sign;
+      sig_c2  <= elem_sig;
+      if (elem_over > 0) begin
+        shift_c2 <= 4'd0;
+      end else if (elem_under > 0) begin
+        shift_c2 <= elem_short;
+      end else begin
+        shift_c2 <= 4'(5'd9 + 5'(conv_par_c1.mbits));
+      end
+      rshift_c2 <= (elem_over > 0) ? 5'(elem_over) : 5'd0;
+      zero_c2  <= elem_zero || ((conv_sr_c1 && (elem_exp == '0)) ? (elem_sr_room > 0) :
+          (elem_over > 0));
+      sr_c2 <= conv_sr_c1;
+      rand_c2 <= conv_rand_c1;
+      nan_c2 <= conv_nan_c1;
+      eff_c2 <= (elem_under < 0) ? elem_eq : 12'(signed'(conv_par_c1.emin));
+      par_c2 <= conv_par_c1;
     end
   end
 

@@ -17,7 +17,7 @@ module dv_vec_fmul
     output dv_flags_t        fmul_flags_m4
 );
 
-  localparam int unsigned PARTS = 2;
+  localparam int unsigned PARTS = 3;
   localparam int unsigned PIECE_W = 24 / PARTS;
   localparam int unsigned PART_W = 24 + PIECE_W;
   localparam int unsigned RIGHT_MAX = 49;
@@ -160,7 +160,7 @@ module dv_vec_fmul
     end
   end
 
-  // Multiply the significands in two halves of the second operand
+  // Multiply the significands by three parts of the second operand
   always_ff @(posedge clk) begin
     if (advance) begin
       en_m1    <= fmul_en_m0;
@@ -178,7 +178,7 @@ module dv_vec_fmul
     end
   end
 
-  // Add the halves
+  // Add the parts
   always_comb begin
     prod = '0;
     for (int part = 0; part < PARTS; part++) begin

@@ -11,33 +11,36 @@ module dv_spm_window_checker
     parameter int unsigned SLOT_COUNT_W = 4,
     parameter int unsigned BANK_W = 5
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           port_spm_valid,
-    input logic                           spm_port_ready,
-    input dv_spm_req_t                    port_spm_req,
-    input logic        [       BANKS-1:0] window_bank_req,
-    input logic        [       BANKS-1:0] bank_window_grant,
-    input logic                           window_ret_read,
-    input logic        [             1:0] window_port_wdone,
-    input logic        [       SLOTS-1:0] slot_valid_q,
-    input logic        [       SLOTS-1:0] slot_write_q,
-    input logic        [       SLOTS-1:0] slot_eligible,
-    input logic        [       SLOTS-1:0] slot_grant,
-    input logic        [       SLOTS-1:0] slot_push,
-    input logic        [       TAG_W-1:0] slot_rank        [SLOTS],
-    input logic        [      BANK_W-1:0] slot_bank_q      [SLOTS],
-    input logic        [        TAGS-1:0] tag_retire,
-    input logic        [       TAG_W-1:0] tag_retire_q,
-    input logic        [     COUNT_W-1:0] tag_count_q,
-    input logic        [SLOT_COUNT_W-1:0] slot_count_q,
-    input logic        [             1:0] retire_writes
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      port_spm_valid,
+    input logic                      spm_port_ready,
+    input dv_spm_req_t               port_spm_req,
+    input logic        [  BANKS-1:0] window_bank_req,
+    input logic        [  BANKS-1:0] bank_window_grant,
+    input logic                      window_ret_read,
+    input logic        [        1:0] window_port_wdone,
+    input logic        [  SLOTS-1:0] slot_valid_q,
+    input logic        [  SLOTS-1:0] slot_write_q,
+    input logic        [  SLOTS-1:0] slot_eligible,
+    input logic        [  SLOTS-1:0] slot_grant,
+    input logic        [  SLOTS-1:0] slot_push,
+    input logic        [  TAG_W-1:0] slot_tag_q       [SLOTS],
+    input logic        [ BANK_W-1:0] slot_bank_q      [SLOTS],
+    input logic        [   TAGS-1:0] tag_retire,
+    input logic        [   TAGS-1:0] retire_head_q,
+    input logic        [COUNT_W-1:0] tag_count_q,
+    input logic        [        1:0] retire_writes
 );
 
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned WAIT_LIMIT = 1024;
 
   logic push;
+  logic [TAG_W-1:0] tag_retire_q;
+  logic [SLOT_COUNT_W-1:0] slot_count;
+  logic [TAG_W-1:0] slot_rank[SLOTS];
+  logic [SLOTS-1:0] eligible_by_tags;
   logic [SEQ_W-1:0] reads_in_q;
   logic [SEQ_W-1:0] reads_granted_q;
   logic [SEQ_W-1:0] writes_in_q;
@@ -96,6 +99,45 @@ module dv_spm_window_checker
     assert property (@(posedge clk) disable iff (!rst_n) wait_q[s] != 11'(WAIT_LIMIT));
   end
 
+  assign slot_count = SLOT_COUNT_W'($countones(slot_valid_q));
+
+  // Number the oldest tag in flight, which the window keeps one-hot
+  always_comb begin
+    tag_retire_q = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (retire_head_q[t]) begin
+        tag_retire_q = TAG_W'(t);
+      end
+    end
+  end
+
+  a_retire_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(retire_head_q));
+
+  // Rank each waiting slot by its tag, 0 for the oldest request in flight
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rank[s] = slot_tag_q[s] - tag_retire_q;
+    end
+  end
+
+  // Let a slot compete exactly when no older waiting slot shares its bank
+  // and no older read waits, by the order of the tags
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      eligible_by_tags[s] = slot_valid_q[s];
+      for (int t = 0; t < SLOTS; t++) begin
+        if ((t != s) && slot_valid_q[t] && (slot_rank[t] < slot_rank[s]) &&
+            ((slot_bank_q[t] == slot_bank_q[s]) || !slot_write_q[t] || !slot_write_q[s])) begin
+          eligible_by_tags[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_eligible_by_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_eligible == eligible_by_tags);
+
   // Present one slot per bank, and take grants only where a slot asks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [SLOTS-1:0] at_bank;
@@ -140,7 +182,7 @@ module dv_spm_window_checker
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_count_q <= COUNT_W'(TAGS) && slot_count_q <= SLOT_COUNT_W'(SLOTS));
+      tag_count_q <= COUNT_W'(TAGS) && slot_count <= SLOT_COUNT_W'(SLOTS));
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !spm_port_ready);
@@ -167,6 +209,6 @@ module dv_spm_window_checker
   c_reorder :
   cover property (@(posedge clk) disable iff (!rst_n) passed);
   c_slots_full :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_count_q == SLOT_COUNT_W'(SLOTS));
+  cover property (@(posedge clk) disable iff (!rst_n) slot_count == SLOT_COUNT_W'(SLOTS));
 
 endmodule

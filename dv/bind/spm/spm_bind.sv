@@ -58,7 +58,7 @@ bind dv_spm_window dv_spm_window_checker #(
     .TAGS        (TAGS),
     .TAG_W       (TAG_W),
     .COUNT_W     (COUNT_W),
-    .SLOT_COUNT_W(SLOT_COUNT_W),
+    .SLOT_COUNT_W($clog2(SLOTS + 1)),
     .BANK_W      (BANK_W)
 ) u_dv_spm_window_checker (
     .clk              (clk),
@@ -75,11 +75,10 @@ bind dv_spm_window dv_spm_window_checker #(
     .slot_eligible    (slot_eligible),
     .slot_grant       (slot_grant),
     .slot_push        (slot_push),
-    .slot_rank        (slot_rank),
+    .slot_tag_q       (slot_tag_q),
     .slot_bank_q      (slot_bank_q),
     .tag_retire       (tag_retire),
-    .tag_retire_q     (tag_retire_q),
+    .retire_head_q    (retire_head_q),
     .tag_count_q      (tag_count_q),
-    .slot_count_q     (slot_count_q),
     .retire_writes    (retire_writes)
 );
