@@ -30,6 +30,22 @@ SYN_UNIT_BLOCKS := $(filter-out dv_npu_top,$(SYN_BLOCKS))
 
 # Per-block settings
 dv_npu_top_SYN_SDC := syn/dv_npu_top.sdc
+# The training build is the superset, so the full-size run times it
+dv_npu_top_SYN_PARAMS ?= TRAINING=1
+# Blocks that are only synthesized aim at 85% of the period, so that they
+# meet it before layout buffers their high-fanout nets (see tools/syn.tcl).
+# Blocks that are laid out keep the full period and leave that to layout.
+SYN_NETLIST_AIM := 0.85
+$(foreach b,dv_npu_top dv_spm dv_dma dv_axi_mux dv_vq dv_cmd dv_regs,$(eval $b_SYN_AIM := $(SYN_NETLIST_AIM)))
+# The vector unit and the command processor are timed in their training build
+dv_vq_SYN_PARAMS := TRAINING=1
+dv_cmd_SYN_PARAMS := TRAINING=1
+# Blocks that also report the worst path into each of their units
+dv_npu_top_SYN_ENDS := 1000000
+dv_vq_SYN_ENDS := 200000
+dv_spm_SYN_ENDS := 200000
+dv_cmd_SYN_ENDS := 200000
+dv_dma_SYN_ENDS := 200000
 dv_pe_SYN_STAGES := 1
 dv_pe_SYN_REF := 1
 dv_array_SYN_KEEP := dv_pe
@@ -44,7 +60,7 @@ mkdir -p $2 && echo "synth $1: $(or $3,default parameters) -> $2" && \
 if TMPDIR=/tmp gatesyn tools/syn.tcl top=$1 out=$2 sdc=$5 lists=$(call commas,$4) \
     params=$(call commas,$3) libs=$(call commas,$(SYN_LIBS)) threads=$(SYN_THREADS) \
     stages=$(or $7,$($1_SYN_STAGES),0) keep=$(call commas,$(filter-out $8,$($1_SYN_KEEP))) boxes=$(call commas,$8) \
-    ref=$(or $($1_SYN_REF),$6,0) > $2/syn.log 2>&1; \
+    ref=$(or $($1_SYN_REF),$6,0) ends=$(or $($1_SYN_ENDS),0) aim=$(or $($1_SYN_AIM),1) > $2/syn.log 2>&1; \
 then $(PYTHON) tools/syn_report.py check $2; \
 else echo "synth $1: gatesyn failed, see $2/syn.log"; tail -20 $2/syn.log; exit 1; fi
 endef
@@ -91,17 +107,17 @@ printf '%s\n' \
   "report_json: report.json" \
   $6 > $2/job.yaml && \
 cd $2 && start=$$(date +%s) && if eqcheck --config job.yaml > eqcheck.log 2>&1; \
-then touch passed; echo "eqcheck $1: equivalent in $$(( $$(date +%s) - start )) s ($2)"; \
+then echo $$(( $$(date +%s) - start )) > passed; echo "eqcheck $1: equivalent in $$(cat passed) s ($2)"; \
 else status=$$?; echo "eqcheck $1: FAILED with exit $$status after $$(( $$(date +%s) - start )) s, see $2/eqcheck.log"; \
   grep -i 'verdict' eqcheck.log | tail -3; exit 1; fi
 endef
 
 # Prove one netlist against the reference of its synthesis run: $1 top, $2 work folder,
-# $3 netlist, $4 synthesis folder, $5 extra job lines
+# $3 netlist, $4 synthesis folder, $5 extra job lines, $6 label if not the top
 define eq_run
 rm -rf $2 && mkdir -p $2/in && cp $3 $2/in/net.v && cp $4/ref.v $4/ref.v.boxes $2/in/ && \
 $(if $(wildcard $4/stages),cp -r $4/stages $2/in/stages && ) \
-$(call eq_check,$1,$2,ref.v ref.v.boxes,net.v ref.v.boxes,$1,"golden_x: $(or $($1_EQ_X),free)" "coarse_cells: true" \
+$(call eq_check,$(or $6,$1),$2,ref.v ref.v.boxes,net.v ref.v.boxes,$1,"golden_x: $(or $($1_EQ_X),free)" "coarse_cells: true" \
   $(if $(wildcard $4/stages),"hints: ['in/stages']") $5)
 endef
 
@@ -124,26 +140,36 @@ eqcheck: eqcheck-dv_pe
 # Layout under the stock flow, with the synthesized netlist handed to it
 
 SYN_BC_LIBS := $(subst _SS_,_FF_,$(SYN_STD_LIBS))
-PNR_BLOCKS := dv_pe dv_pnr_tile
+PNR_BLOCKS := dv_pnr_tile dv_pe
 PNR_OUT := $(SYN_OUT)/pnr
 PNR_CORES ?= $(JOBS)
+PNR_EQ_JOBS ?= 2
 
 # The tile is a thin wrapper in syn/ around the reduced array and scratchpad
 dv_pnr_tile_PNR_CONFIG := syn/tile/config.mk
 dv_pnr_tile_PNR_LISTS := rtl/common/common.f rtl/spm/spm.f rtl/pe/pe.f rtl/array/array.f syn/tile/tile.f
 
-# The whole tile gave no answer within the budget, so it is built and proved
-# unit by unit, bottom up: the PE, the array with the PE as a black box, and
-# the tile with the array as a black box. Each unit is synthesized alone with
-# its stages, the netlists are joined for layout, and the routed netlist is
-# proved against the joined one.
-dv_pnr_tile_UNITS := dv_pe dv_array dv_pnr_tile
+# Neither the whole tile nor the array with its PEs as black boxes gave an
+# answer within the budget, so the tile is built and proved unit by unit,
+# bottom up. Each unit is synthesized alone, with the units before it as
+# black boxes, and proved against its own reference. The unit netlists are
+# joined for layout, and the routed netlist is proved against the joined one.
+# A unit is named after its top, or gives the top in UNIT_TOP where one
+# module is a unit with several sets of parameters. Its parameters are those
+# of its instance, which box_params.py checks.
+dv_pnr_tile_UNITS := dv_pe dv_stream_walk $(addprefix dv_stream_lane_,a0 a1 a2 a3 b0 b1) \
+  dv_stream_issue dv_array_reload dv_array_drain dv_array_writer dv_array dv_pnr_tile
 dv_pnr_tile_UNIT_PARAMS_dv_pe := TRAINING=0
+dv_pnr_tile_UNIT_PARAMS_dv_stream_walk := ROWS=4 COLS=2 TRAINING=0
+$(foreach i,0 1 2 3,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_a$i := dv_stream_lane) \
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_a$i := LANE=$i TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=16))
+$(foreach i,0 1,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_b$i := dv_stream_lane) \
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_b$i := LANE=$i TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=32))
+dv_pnr_tile_UNIT_PARAMS_dv_stream_issue := ROWS=4 COLS=2 TILE_DEPTH=4
+dv_pnr_tile_UNIT_PARAMS_dv_array_reload := ROWS=4 COLS=2 TILE_DEPTH=4 START_DELAY=3
+dv_pnr_tile_UNIT_PARAMS_dv_array_drain := ROWS=4 COLS=2 TILE_DEPTH=4 ROW_DEPTH=8
+dv_pnr_tile_UNIT_PARAMS_dv_array_writer := TRAINING=0 ROW_DEPTH=8
 dv_pnr_tile_UNIT_PARAMS_dv_array := ROWS=4 COLS=2 TRAINING=0
-
-# The streamers' tag FIFO of 12 entries reads x past its end in the reference,
-# where its pointers never go, so the array's proof takes x as a don't-care
-dv_array_EQ_X := dont_care
 
 dv_pe_PNR_CONFIG := syn/pe/config.mk
 dv_pe_PNR_LISTS = $(call syn_lists,dv_pe)
@@ -156,22 +182,31 @@ pnr_flow = $(MAKE) --no-print-directory -C $(PNR_OUT)/$1/flow -f $(FLOW_HOME)/Ma
 
 pnr_eq_job := "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
 
-# Synthesize the units of a block one by one, each with the units before it as
-# black boxes, and join their netlists: $1 block
-define pnr_units
-$(foreach u,$($1_UNITS),$(call syn_run,$u,$(PNR_OUT)/$1/syn/$u,$($1_UNIT_PARAMS_$u),$($1_PNR_LISTS),syn/constraints.sdc,1,1,$(call unit_boxes,$1,$u)) && \
-  $(call unit_params_off,$1,$u) && ) \
-cat $(foreach u,$($1_UNITS),$(PNR_OUT)/$1/syn/$u/net.v) > $(PNR_OUT)/$1/syn/net.v && \
-echo "synth $1: joined $($1_UNITS) into $(PNR_OUT)/$1/syn/net.v"
-endef
-unit_boxes = $(filter-out $2,$(call units_before,$1,$2))
-# Drop the parameters that gatesyn writes on black-box instances, after
-# checking them against those the unit was built with: $1 block, $2 unit
-unit_params_off = mv $(PNR_OUT)/$1/syn/$2/net.v $(PNR_OUT)/$1/syn/$2/built.v && \
-  $(PYTHON) tools/box_params.py $(PNR_OUT)/$1/syn/$2/built.v $(PNR_OUT)/$1/syn/$2/net.v \
-  $(foreach b,$(call unit_boxes,$1,$2),--box $b:$(call commas,$($1_UNIT_PARAMS_$b)))
+# Units of a block: $1 block, $2 unit
+unit_top = $(or $($1_UNIT_TOP_$2),$2)
+unit_dir = $(PNR_OUT)/$1/syn/$2
 units_before = $(wordlist 1,$(words $(call position,$2,$($1_UNITS))),$($1_UNITS))
 position = $(if $(filter $1,$(firstword $2)),x,x $(call position,$1,$(wordlist 2,$(words $2),$2)))
+unit_lower = $(filter-out $2,$(call units_before,$1,$2))
+unit_boxes = $(sort $(filter-out $(call unit_top,$1,$2),$(foreach u,$(call unit_lower,$1,$2),$(call unit_top,$1,$u))))
+unit_spec = $(call unit_top,$1,$2):$(call commas,$($1_UNIT_PARAMS_$2))
+
+# Synthesize the units of a block one by one and join their netlists: $1 block
+define pnr_units
+$(foreach u,$($1_UNITS),$(call syn_run,$(call unit_top,$1,$u),$(call unit_dir,$1,$u),$($1_UNIT_PARAMS_$u),$($1_PNR_LISTS),syn/constraints.sdc,1,1,$(call unit_boxes,$1,$u)) && \
+  $(call unit_params_off,$1,$u) && ) \
+$(PYTHON) tools/box_params.py join $(PNR_OUT)/$1/syn/net.v \
+  $(foreach u,$($1_UNITS),--unit $(call unit_dir,$1,$u)/net.v:$(call unit_spec,$1,$u) --boxes $(call unit_dir,$1,$u)/ref.v.boxes) && \
+echo "synth $1: joined $(words $($1_UNITS)) units into $(PNR_OUT)/$1/syn/net.v"
+endef
+
+# Drop the parameters that gatesyn writes on black-box instances, after
+# checking them against those of the units below, and name boxes with several
+# sets of parameters as the reference does: $1 block, $2 unit
+unit_params_off = mv $(call unit_dir,$1,$2)/net.v $(call unit_dir,$1,$2)/built.v && \
+  $(PYTHON) tools/box_params.py strip $(call unit_dir,$1,$2)/built.v $(call unit_dir,$1,$2)/net.v \
+  --boxes $(call unit_dir,$1,$2)/ref.v.boxes \
+  $(foreach u,$(call unit_lower,$1,$2),--box $(call unit_spec,$1,$u))
 
 .PHONY: pnr $(foreach s,pnr pnr-layout pnr-check,$(addprefix $s-,$(PNR_BLOCKS)))
 
@@ -185,18 +220,21 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-layout-%
 	@$(MAKE) --no-print-directory pnr-check-$*
 
 # Synthesize and lay out
-$(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%:
+$(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%: pnr-syn-%
+	@$(MAKE) --no-print-directory pnr-flow-$*
+
+.PHONY: $(addprefix pnr-syn-,$(PNR_BLOCKS))
+$(addprefix pnr-syn-,$(PNR_BLOCKS)): pnr-syn-%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow
 	@$(if $($*_UNITS),$(call pnr_units,$*),$(call syn_run,$*,$(PNR_OUT)/$*/syn,,$($*_PNR_LISTS),syn/constraints.sdc,1))
-	@$(MAKE) --no-print-directory pnr-flow-$*
 
 # Lay out the synthesized netlist
 .PHONY: $(addprefix pnr-flow-,$(PNR_BLOCKS))
 $(addprefix pnr-flow-,$(PNR_BLOCKS)): pnr-flow-%:
 	@rm -rf $(PNR_OUT)/$*/flow && mkdir -p $(PNR_OUT)/$*/flow
 	@echo "pnr $*: layout in $(PNR_OUT)/$*/flow"
-	@if TMPDIR=/tmp $(call pnr_flow,$*) finish > $(PNR_OUT)/$*/flow/flow.log 2>&1; \
-	then echo "pnr $*: layout done"; \
+	@start=$$(date +%s); if TMPDIR=/tmp $(call pnr_flow,$*) finish > $(PNR_OUT)/$*/flow/flow.log 2>&1; \
+	then echo "pnr $*: layout done in $$(( $$(date +%s) - start )) s"; \
 	else echo "pnr $*: layout FAILED, see $(PNR_OUT)/$*/flow/flow.log"; tail -20 $(PNR_OUT)/$*/flow/flow.log; exit 1; fi
 
 # Time both corners, prove the routed netlist and run it from X
@@ -209,25 +247,35 @@ $(addprefix pnr-check-,$(PNR_BLOCKS)): pnr-check-%:
 	@-$(MAKE) --no-print-directory pnr-xsim-$*
 	@$(PYTHON) tools/syn_report.py pnr $(PNR_OUT)/$*
 
-# Prove the routed netlist against the RTL, whole or unit by unit with the
-# proofs side by side. A unit proof that passed on the current unit netlist is
-# kept, so pnr-units-eq-<block> can run while the block is laid out.
-# proofs.txt names every proof that the report must find passed.
-eq_unit_fresh = [ $(PNR_OUT)/$1/eq/$2/passed -nt $(PNR_OUT)/$1/syn/$2/net.v ]
-eq_units = $(foreach u,$($1_UNITS),( if $(call eq_unit_fresh,$1,$u); \
-  then echo "eqcheck $u: equivalent, proved on this netlist before"; \
-  else $(call eq_run,$u,$(PNR_OUT)/$1/eq/$u,$(PNR_OUT)/$1/syn/$u/net.v,$(PNR_OUT)/$1/syn/$u); fi ) & )
+# Prove the routed netlist against the RTL, whole or unit by unit, with
+# PNR_EQ_JOBS proofs side by side. A unit proof that passed on the current
+# unit netlist is kept, so pnr-units-eq-<block> can run while the block is
+# laid out. proofs.txt names every proof that the report must find passed.
+eq_unit_fresh = [ $(PNR_OUT)/$1/eq/$2/passed -nt $(call unit_dir,$1,$2)/net.v ]
+
+define pnr_unit_eq_rule
+.PHONY: pnr-eq-unit-$1-$2
+pnr-eq-unit-$1-$2:
+	@if $$(call eq_unit_fresh,$1,$2); then echo "eqcheck $2: equivalent, proved on this netlist before"; \
+	else $$(call eq_run,$$(call unit_top,$1,$2),$$(PNR_OUT)/$1/eq/$2,$$(call unit_dir,$1,$2)/net.v,$$(call unit_dir,$1,$2),,$2); fi
+endef
+$(foreach b,$(PNR_BLOCKS),$(foreach u,$($b_UNITS),$(eval $(call pnr_unit_eq_rule,$b,$u))))
+
+.PHONY: $(addprefix pnr-eq-layout-,$(PNR_BLOCKS))
+$(addprefix pnr-eq-layout-,$(PNR_BLOCKS)): pnr-eq-layout-%:
+	@$(call eq_layout,$*)
 
 .PHONY: $(addprefix pnr-eq-,$(PNR_BLOCKS)) $(addprefix pnr-units-eq-,$(PNR_BLOCKS))
 $(addprefix pnr-eq-,$(PNR_BLOCKS)): pnr-eq-%:
 	@mkdir -p $(PNR_OUT)/$*/eq
 	@printf '%s\n' $(if $($*_UNITS),$($*_UNITS) layout,rtl) > $(PNR_OUT)/$*/eq/proofs.txt
-	@$(if $($*_UNITS),$(call eq_units,$*) ( $(call eq_layout,$*) ) & wait, \
+	@$(if $($*_UNITS),$(MAKE) --no-print-directory -k -j$(PNR_EQ_JOBS) pnr-eq-layout-$* \
+	  $(addprefix pnr-eq-unit-$*-,$($*_UNITS)), \
 	  $(call eq_run,$*,$(PNR_OUT)/$*/eq/rtl,$(call pnr_results,$*)/6_final.v,$(PNR_OUT)/$*/syn,$(pnr_eq_job)))
 
 $(addprefix pnr-units-eq-,$(PNR_BLOCKS)): pnr-units-eq-%:
 	@mkdir -p $(PNR_OUT)/$*/eq
-	@$(if $($*_UNITS),$(call eq_units,$*) wait; \
+	@$(if $($*_UNITS),$(MAKE) --no-print-directory -k -j$(PNR_EQ_JOBS) $(addprefix pnr-eq-unit-$*-,$($*_UNITS)); \
 	  for u in $($*_UNITS); do [ -f $(PNR_OUT)/$*/eq/$$u/passed ] || exit 1; done,echo "pnr $*: no units"; exit 1)
 
 # ---------------------------------------------------------------------------

@@ -1,7 +1,7 @@
 # Block synthesis with gatesyn
 
 # Parse key=value words
-array set opt {params {} libs {} threads 4 stages 0 keep {} boxes {} ref 0}
+array set opt {params {} libs {} threads 4 stages 0 keep {} boxes {} ref 0 ends 0 aim 1}
 foreach word $argv {
     set cut [string first = $word]
     if {$cut < 1} {
@@ -79,6 +79,15 @@ set_reset_inputs rst_n
 set_thread_count $opt(threads)
 read_sdc $opt(sdc)
 
+# Aim below the period on blocks that are timed from the netlist alone.
+# gatesyn trades for area all the time that its layout estimate leaves, and
+# that estimate counts the buffers of high-fanout nets as layout will build
+# them, so the netlist's own timing, with those nets unbuffered, misses the
+# clock by about the delay of those nets.
+if {$opt(aim) < 1} {
+    set_layout_estimate -figures [list aim $opt(aim)]
+}
+
 # Build
 set build_args {}
 if {$opt(stages)} {
@@ -87,6 +96,39 @@ if {$opt(stages)} {
 puts "syn: synthesizing"
 synthesize {*}$build_args
 
+# Write the worst endpoints, then the full path into the worst endpoint of
+# every unit. A unit is named by the first two instance levels without
+# their indexes, so every PE of the array counts as one unit.
+proc report_unit_paths {out count} {
+    report_checks -path_count $count -format end -digits 1 > $out/ends.rpt
+    set channel [open $out/ends.rpt r]
+    set lines [split [read $channel] \n]
+    close $channel
+    set worst [dict create]
+    foreach line $lines {
+        if {![regexp {^Endpoint (\S+), slack (\S+)} $line -> pin slack]} {
+            continue
+        }
+        set name [regsub {/[^/]*$} [regsub -all {\[[0-9]+\]} $pin {}] {}]
+        set cut [string first / $name]
+        if {$cut >= 0} {
+            set inner [lrange [split [string range $name [expr {$cut + 1}] end] .] 0 end-1]
+            set unit [join [concat [list [string range $name 0 [expr {$cut - 1}]]] [lrange $inner 0 0]] /]
+        } else {
+            set unit [join [lrange [lrange [split $name .] 0 end-1] 0 1] .]
+        }
+        if {$unit eq ""} {
+            set unit top
+        }
+        if {![dict exists $worst $unit]} {
+            dict set worst $unit $pin
+        }
+    }
+    # Time all of them in one call, since each call times the whole design
+    set pins [dict values $worst]
+    report_checks -to $pins -path_count [llength $pins] -digits 1 > $out/units.rpt
+}
+
 # Reports
 puts "syn: writing reports"
 report_results > $opt(out)/results.rpt
@@ -94,6 +136,9 @@ report_wns -digits 1 > $opt(out)/wns.rpt
 report_tns -digits 1 > $opt(out)/tns.rpt
 report_checks -path_count 5 -digits 1 > $opt(out)/paths.rpt
 report_checks -path_count 50 -format end -digits 1 > $opt(out)/endpoints.rpt
+if {$opt(ends) > 0} {
+    report_unit_paths $opt(out) $opt(ends)
+}
 report_estimate -path_count 4 > $opt(out)/estimate.rpt
 report_cell_usage -flat > $opt(out)/cells.rpt
 report_design_area > $opt(out)/area.rpt

@@ -90,6 +90,29 @@ def summary_line(block):
     )
 
 
+def unit_of(pin):
+    """The first two instance levels of a register pin, without indexes. Inside
+    a kept module, such as the PE, its instance and the first level in it."""
+    name = re.sub(r"\[\d+\]", "", pin).rsplit("/", 1)[0]
+    if "/" in name:
+        outer, inner = name.split("/", 1)
+        levels = inner.split(".")[:-1]
+        return "/".join([outer] + levels[:1])
+    levels = name.split(".")[:-1]
+    return ".".join(levels[:2]) or "top"
+
+
+def unit_paths(folder):
+    """The worst path into each unit, worst first, where the run wrote them."""
+    path = folder / "units.rpt"
+    if not path.is_file():
+        return []
+    paths = parse_paths(path)
+    for entry in paths:
+        entry["unit"] = unit_of(entry["end"])
+    return sorted(paths, key=lambda entry: entry["slack"])
+
+
 def check(folders):
     for folder in folders:
         block = parse_block(Path(folder))
@@ -97,6 +120,14 @@ def check(folders):
         for path in block["paths"]:
             print(
                 f"    {path['slack']:>8.1f} ps  depth {path['depth']:>3}  "
+                f"{path['start']} -> {path['end']}"
+            )
+        units = unit_paths(Path(folder))
+        if units:
+            print("  worst path into each unit:")
+        for path in units:
+            print(
+                f"    {path['slack']:>8.1f} ps  depth {path['depth']:>3}  {path['unit']:<24} "
                 f"{path['start']} -> {path['end']}"
             )
 
@@ -109,22 +140,29 @@ def summary(folders):
 
 
 def proofs(folder):
-    """Names of the equivalence proofs of one block, and those that passed."""
+    """Names of the equivalence proofs of one block, and the run time in s of those that passed."""
     listing = folder / "eq" / "proofs.txt"
     names = read(listing).split()
     if not names:
         raise ReportError(f"no proof named in {listing}")
-    return names, [name for name in names if (folder / "eq" / name / "passed").is_file()]
+    passed = {}
+    for name in names:
+        path = folder / "eq" / name / "passed"
+        if path.is_file():
+            text = path.read_text().strip()
+            passed[name] = int(text) if text.isdigit() else None
+    return names, passed
 
 
 PNR_KEYS = (
     "cells", "area", "ports", "port_delay_misses", "unrouted_nets", "drc_count",
     "wc_setup", "wc_hold", "bc_setup", "bc_hold",
+    "wc_setup_tns", "wc_hold_tns", "bc_setup_tns", "bc_hold_tns",
 )
 PNR_COLUMNS = (
-    ("Block", 12), ("Cells", 8), ("Area um2", 10), ("WC setup", 9), ("WC hold", 8),
-    ("BC setup", 9), ("BC hold", 8), ("Unrouted", 8), ("DRC", 5), ("Min/max delays", 14),
-    ("Equivalence", 18), ("From X", 9), ("Result", 7),
+    ("Block", 12), ("Cells", 7), ("Area um2", 9), ("WC setup", 15), ("WC hold", 13),
+    ("BC setup", 15), ("BC hold", 13), ("Unrouted", 8), ("DRC", 4), ("Min/max delays", 14),
+    ("Equivalence", 20), ("From X", 9), ("Result", 7),
 )
 
 
@@ -132,6 +170,7 @@ def pnr(folders):
     """One table row per laid-out block from the sign-off report; fails on any miss."""
     rows = []
     misses = []
+    times = []
     for folder in folders:
         folder = Path(folder)
         path = folder / "flow" / "signoff.json"
@@ -153,26 +192,37 @@ def pnr(folders):
                 ("unrouted nets", figures["unrouted_nets"] != 0),
                 ("router DRC violations", figures["drc_count"] != 0),
                 ("ports without a minimum or maximum delay", figures["port_delay_misses"] != 0),
-                ("equivalence not proved: " + " ".join(sorted(set(names) - set(passed))), len(passed) < len(names)),
+                ("equivalence not proved: " + " ".join(n for n in names if n not in passed), len(passed) < len(names)),
                 ("control outputs unknown from X", not known),
             )
             if missed
         ]
         misses += [f"{folder.name}: {text}" for text in block_misses]
+        proof_time = sum(t for t in passed.values() if t is not None)
         rows.append(
             (
                 folder.name, str(figures["cells"]), f"{figures['area']:.1f}",
-                *(f"{value:+.1f}" for value in slacks),
+                *(f"{figures[key]:+.1f}/{figures[key + '_tns']:.1f}" for key in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")),
                 str(figures["unrouted_nets"]), str(figures["drc_count"]),
                 f"all {figures['ports']}" if not figures["port_delay_misses"] else f"{figures['port_delay_misses']} missing",
-                f"proved {len(passed)}/{len(names)}", "known" if known else "NOT KNOWN",
+                f"proved {len(passed)}/{len(names)} {proof_time} s", "known" if known else "NOT KNOWN",
                 "met" if not block_misses else "MISSED",
+            )
+        )
+        times.append(
+            f"{folder.name} proofs: "
+            + ", ".join(
+                f"{name} " + ("not proved" if name not in passed else f"{passed[name]} s" if passed[name] is not None else "proved")
+                for name in names
             )
         )
     print("  ".join(f"{title:<{width}}" for title, width in PNR_COLUMNS))
     for row in rows:
         print("  ".join(f"{cell:<{width}}" for cell, (_, width) in zip(row, PNR_COLUMNS)))
-    print("Slacks in ps at 2.5 ns; WC is the slow corner, BC the fast one; min/max delays counts the ports that have both")
+    print("Slacks are worst/total negative in ps at 2.5 ns. WC is the slow corner, BC the fast one.")
+    print("Min/max delays counts the ports that have both. Proof times add up the proofs of the block.")
+    for line in times:
+        print(line)
     if misses:
         for miss in misses:
             print(f"pnr MISSED {miss}")
