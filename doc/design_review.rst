@@ -106,7 +106,8 @@ regression today.
        register requests and drive the macros from flops, and the
        read-return mux is registered.
      - ``make synth-dv_spm``
-     - Runs outside CI; not rerun since the DMA write windows were added
+     - Runs outside CI; +92.1 ps before repair at 2.5 ns with the DMA write
+       windows
    * - 10
      - Transposed BF16 needs four words per lane per cycle on one-word
        ports, which gives a quarter of the BF16 rate.
