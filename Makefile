@@ -189,7 +189,28 @@ coverage:
 	  $(COVERAGE_TESTS) || status=1; \
 	exit $$status
 
-coverage-run: $(addprefix test-run-,$(COVERAGE_TESTS))
+# Every reduced top test takes the semaphore probes of the random tests in
+# the coverage run, so that all of them share one model per build. The
+# probes only watch, and their one assertion holds in every test.
+COVERAGE_TOP_PROBES := dv/bind/top/top_bind.f
+ifeq ($(SIM_COVERAGE),1)
+$(foreach t,$(COVERAGE_TESTS),$(if $(filter dv_npu_top,$($t_TOP)),$(if $(filter $(COVERAGE_TOP_PROBES),$($t_FILES)),,$(eval \
+  $t_FILES += $(COVERAGE_TOP_PROBES)))))
+endif
+
+# Start the first test of each Verilator model ahead of the rest, those of
+# the top and the scratchpad first, because their models compile longest. A
+# test whose model another test is still compiling holds its job slot until
+# that build ends, so the shared models must not be left to the last slots.
+COVERAGE_SLOW_MODELS := dv_npu_top dv_spm_tb dv_array_tb
+coverage_model = $(subst =,~,$(subst $() $(),+,$(strip $(call verilator_key,$1))))
+COVERAGE_FIRST := $(strip $(foreach t,$(COVERAGE_TESTS),$(if $(coverage_seen_$(call coverage_model,$t)),,$(eval \
+  coverage_seen_$(call coverage_model,$t) := 1)$t)))
+COVERAGE_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERAGE_FIRST),$(if $(filter $m,$($t_TOP)),$t))) \
+  $(foreach t,$(COVERAGE_FIRST),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t)) \
+  $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
+
+coverage-run: $(addprefix test-run-,$(COVERAGE_ORDER))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) \
 	  --registered "$(TESTS)" $(COVERAGE_TESTS)
 

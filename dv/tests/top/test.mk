@@ -75,6 +75,15 @@ $(eval $(call top_module_test,top_overlap_conflicts,overlap_conflicts,132,0,test
 $(eval $(call top_module_test,top_overlap_training,overlap_training,133,1,test_top_overlap))
 $(eval $(call top_module_test,top_overlap_training_conflicts,overlap_training_conflicts,134,1,test_top_overlap))
 $(eval $(call top_module_test,top_overlap_store_latency,overlap_store_latency,135,1,test_top_overlap))
+# Cover points of the test plan that the other tests leave unhit, in test_top_cover.py
+$(eval $(call top_module_test,top_sem_priority,sem_priority,141,0,test_top_cover))
+$(eval $(call top_module_test,top_dma_outstanding,dma_outstanding,142,0,test_top_cover))
+$(eval $(call top_module_test,top_abort_in_flight,abort_in_flight,143,0,test_top_cover))
+$(eval $(call top_module_test,top_dma_window_contention,dma_window_contention,144,0,test_top_cover))
+$(eval $(call top_module_test,top_quant_tails,quant_tails,145,1,test_top_cover))
+$(eval $(call top_module_test,top_fetch_errors,fetch_errors,146,0,test_top_cover))
+$(eval $(call top_module_test,top_register_backpressure,register_backpressure,147,0,test_top_cover))
+$(eval $(call top_module_test,top_abort_result_rows,abort_result_rows,148,1,test_top_cover))
 # Around 100 s each alone, and several times that on a loaded machine
 $(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
 # Around 100 s alone, and up to three times that on a loaded machine
