@@ -10,6 +10,13 @@ VERILATOR_BUILD_TIMEOUT ?= 3600
 # Compile jobs of one Verilator model, outside make's job server, whose slots
 # the tests that wait on a shared model would otherwise hold
 VERILATOR_BUILD_JOBS ?= 4
+# Compile the models at -O1, one object per generated file. At the default
+# -Os some generated files of the top and the scratchpad testbench take
+# minutes each, and Verilator joins the files into as many units as its -j,
+# so two compile jobs bound a build. The tests run longer at -O1, by far
+# less than the compile time it saves.
+VERILATOR_CXX_OPT ?= -O1
+VERILATOR_OUTPUT_GROUPS ?= 0
 # Wall-clock limits of runs under Verilator with coverage, as a multiple of the test's own
 VERILATOR_TIMEOUT_SCALE ?= 3
 TIMESCALE := 1ns/1ps
@@ -65,11 +72,13 @@ poppy_check_cocotb =
 # Tests with the same top, sources, parameters and defines share one model,
 # built under a lock by the first of them, so that a regression compiles each
 # configuration once
-verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE)
+verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE) $(VERILATOR_CXX_OPT) \
+  $(VERILATOR_OUTPUT_GROUPS)
 verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(shell printf '%s' '$(strip $(verilator_key))' | md5sum | cut -c1-12)
 verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
-  -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 --output-groups $(VERILATOR_OUTPUT_GROUPS) \
+  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
   $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
   $(addprefix -G,$($1_PARAMS)) $(addprefix -D,$($1_DEFINES)) $(call test_sources,$1)
 verilator_plusargs = +verilator+seed+$(call test_seed,$1) \
