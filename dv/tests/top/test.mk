@@ -89,7 +89,8 @@ $(foreach test,inference conflicts training training_conflicts store_latency,$(e
 # Around 100 s alone, and up to three times that on a loaded machine
 top_transpose_TIMEOUT := 600
 
-# Target 4 at the shipped size, which runs for 11 to 14 minutes
+# Target 4 at the shipped size. Each shipped-size rate test below runs for
+# 20 to 35 minutes in up to 5 GB.
 $(eval $(call top_test,top_perf,perf_mxfp8,112,0,,))
 top_perf_TIMEOUT := 3600
 

@@ -303,7 +303,33 @@ def tiled_job(env, a, b, size, k, fmt, source, dest):
         dma_index += loads_needed
         body.extend(array[2 * number: 2 * number + 2])
     body.extend(dma[dma_index:])
-    return body
+    panels = [[(operand, mem[operand] + index * panel_bytes, panel_bytes) for operand, index, _ in tile["loads"]] for tile in tiles]
+    return body, panels
+
+
+def report_tiles(env, steps, panels, first_read, last_store):
+    """Log where the array idles, and each tile's start against its panel loads."""
+    log = env.dut._log
+    log.info("first read at %d, K-steps from %d to %d with %d idle cycles between, last store response at %d",
+             first_read, steps[0], steps[-1], steps[-1] - steps[0] + 1 - len(steps), last_store)
+    idle = sorted(((later - earlier - 1, earlier + 1) for earlier, later in zip(steps, steps[1:]) if later - earlier > 1), reverse=True)
+    log.info("longest idle stretches of the array (cycles, from cycle): %s", idle[:8])
+
+    # Time each tile's first K-step against the read requests of its new
+    # panels. A panel can be loaded again later, so only the requests made
+    # from the start of tile t-2 on count for tile t.
+    per_tile = len(steps) // len(panels)
+    starts = [steps[number * per_tile] for number in range(len(panels))]
+    for number, loads in enumerate(panels):
+        first = starts[number]
+        before = first - steps[number * per_tile - 1] - 1 if number else first - first_read
+        after = starts[number - 2] if number >= 2 else 0
+        requests = []
+        for operand, lo, length in loads:
+            accepts = [burst.accept for burst in env.mem.reads
+                       if burst.ident < DMA_READ_IDS and lo <= burst.addr < lo + length and after <= burst.accept <= first]
+            requests.append(f"{operand} read requests {min(accepts)} to {max(accepts)}" if accepts else f"{operand} not found")
+        log.info("tile %d: first K-step at %d after %d idle cycles; %s", number, first, before, ", ".join(requests))
 
 
 @cocotb.test()
@@ -325,12 +351,14 @@ async def perf_tiled(dut):
     env.load(model, SOURCE + 0x100000, a.scale_bytes())
     env.load(model, SOURCE + 0x200000, b.element_bytes())
     env.load(model, SOURCE + 0x300000, b.scale_bytes())
-    body = tiled_job(env, a, b, size, k, FMT_E4M3, SOURCE, DEST)
+    body, panels = tiled_job(env, a, b, size, k, FMT_E4M3, SOURCE, DEST)
     ring = enc.Ring(RING_BASE, 256)
     ring.add_job(1, body, record_addr(1), irq=1)
     dut._log.info("job of %d descriptors, %dx%d output tiles", len(body) + 2, TILE, TILE)
+    activity = Activity(env)
     started = time.monotonic()
     await env.run(ring, model, use_irq=True, max_cycles=400_000)
+    activity.stop()
 
     first_read = min(burst.accept for burst in env.mem.reads if burst.ident < DMA_READ_IDS)
     last_store = max(cycle for cycle, burst in env.mem.responses if burst.ident < 16)
@@ -338,7 +366,9 @@ async def perf_tiled(dut):
     ideal = size * size * k // (env.rows * env.cols * 16)
     utilization = ideal / span
     failures, checked = check_bound(a, b, result_values(env.mem.read(DEST, size * size * 4), size, size, 4 * size))
-    expect(not failures, f"{len(failures)} outputs of the tiled MXFP8 GEMM break the bound")
     dut._log.info("target 4, %dx%d tiles: %d ideal cycles over %d measured cycles = %.1f%% (target 90%%), %d outputs within the bound, %.0f s",
                   TILE, TILE, ideal, span, 100 * utilization, checked, time.monotonic() - started)
+    report_tiles(env, activity.steps, panels, first_read, last_store)
+    expect(not failures, f"{len(failures)} outputs of the tiled MXFP8 GEMM break the bound")
+    expect(len(activity.steps) == ideal, f"{len(activity.steps)} K-steps, expected {ideal}")
     expect(utilization >= 0.90, f"tiled MXFP8 utilization {100 * utilization:.1f}% is below the 90% of target 4")
