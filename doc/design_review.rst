@@ -96,7 +96,7 @@ regression today.
        request to the last store's B response.
      - ``top_perf`` (first panel grown as operands arrive) and
        ``top_perf_tiled`` (equal 64x64 tiles)
-     - Runs; ``top_perf`` 93.6%, ``top_perf_tiled`` has no figure yet (a
+     - Runs; ``top_perf`` 93.6%, ``top_perf_tiled`` 88.6%, below target (a
        known issue)
    * - 9
      - A same-cycle grant across 36 ports and 32 banks takes about 2.7 ns,
@@ -228,6 +228,8 @@ regression today.
      - ``top_dma_under_gemm`` (1.000 beats per cycle), ``top_dma_stream``
        (0.992 beats per cycle)
      - Runs; the array-busy check of ``top_dma_under_gemm`` is a known issue
+       (on an 8x4 build the bank arbiters' state at the GEMM's start loses
+       the cycles, not the loads)
    * - 23
      - With two entries, the DMA write window counted one write completion
        twice, so a semaphore could be signalled before every write was
