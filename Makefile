@@ -63,6 +63,7 @@ help:
 	@echo "  pnr              layout of the PE and the reduced array tile, with sign-off checks"
 	@echo "  gate-test        top-level test of the synthesized reduced top (DMA, GEMM, VEC, QUANT)"
 	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
+	@echo "  perf-sv          target 4 at shipped size in an SV testbench (perf-sv-tiled: equal 64x64 tiles)"
 	@echo "  clean            remove $(BUILD)/"
 	@echo "Shipped builds: $(if $(TOP_SOURCE),$(BUILDS) of $(TOP),none yet ($(TOP) not found))"
 

@@ -13,7 +13,8 @@ module dv_gate_axi_mem
     parameter int unsigned READ_LATENCY  = 20,
     parameter int unsigned WRITE_LATENCY = 8,
     parameter int unsigned STALL_PERCENT = 10,
-    parameter int unsigned QUEUE_DEPTH   = 8
+    parameter int unsigned QUEUE_DEPTH   = 8,
+    parameter bit          IN_ORDER      = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,6 +81,33 @@ module dv_gate_axi_mem
   burst_t response_queue[$];
   int unsigned read_beat;
   int unsigned write_beat;
+  int read_index;
+
+  // Timing, from the parameters unless a plusarg names another
+  int unsigned read_latency = READ_LATENCY;
+  int unsigned write_latency = WRITE_LATENCY;
+  int unsigned r_stall_percent = STALL_PERCENT;
+  int unsigned other_stall_percent = STALL_PERCENT;
+  int unsigned queue_depth = QUEUE_DEPTH;
+  bit in_order = IN_ORDER;
+
+  // First DMA read request and last DMA store response, -1 until seen
+  longint first_read = -1;
+  longint last_store = -1;
+
+  initial begin
+    int unsigned value;
+    if ($value$plusargs("read_latency=%d", value)) read_latency = value;
+    if ($value$plusargs("write_latency=%d", value)) write_latency = value;
+    if ($value$plusargs("r_stall=%d", value)) r_stall_percent = value;
+    if ($value$plusargs("other_stall=%d", value)) other_stall_percent = value;
+    if ($value$plusargs("queue_depth=%d", value)) queue_depth = value;
+    if ($value$plusargs("in_order=%d", value)) in_order = value != 0;
+    $display("axi memory: read latency %0d, write latency %0d, %0d bursts queued, %s", read_latency,
+             write_latency, queue_depth, in_order ? "in order" : "ready bursts in any order");
+    $display("axi memory: R stalls %0d%%, other stalls %0d%%", r_stall_percent,
+             other_stall_percent);
+  end
 
   // Inputs as the next rising edge sees them
   logic [AXI_ID_W-1:0] awid_s, arid_s;
@@ -125,8 +153,25 @@ module dv_gate_axi_mem
     $display("axi memory: violation at cycle %0d: %s", cycle, text);
   endfunction
 
-  function automatic bit stall();
-    return $urandom_range(99) < STALL_PERCENT;
+  function automatic bit stall(int unsigned percent = other_stall_percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Pick the next read burst to send, -1 if none is ready. Out of order, a
+  // ready burst goes only when no older burst of its ID waits, as AXI requires.
+  function automatic int next_read();
+    bit blocked[int unsigned];
+    int ready  [$];
+    if (in_order) begin
+      return read_queue.size() > 0 && read_queue[0].ready <= cycle ? 0 : -1;
+    end
+    foreach (read_queue[index]) begin
+      if (!blocked.exists(read_queue[index].id) && read_queue[index].ready <= cycle) begin
+        ready.push_back(index);
+      end
+      blocked[read_queue[index].id] = 1'b1;
+    end
+    return ready.size() > 0 ? ready[$urandom_range(ready.size()-1)] : -1;
   endfunction
 
   // Load a start image of "address data" lines
@@ -155,6 +200,7 @@ module dv_gate_axi_mem
     foreach (lines[line]) begin
       $fdisplay(handle, "M %016h %h", line << LINE_SHIFT, lines[line]);
     end
+    $fdisplay(handle, "W %0d %0d", first_read, last_store);
     for (int index = 0; index < violations; index++) begin
       $fdisplay(handle, "V axi rule broken, see the simulation log");
     end
@@ -241,6 +287,7 @@ module dv_gate_axi_mem
       response_queue.delete();
       read_beat  = 0;
       write_beat = 0;
+      read_index = -1;
     end else begin
       cycle <= cycle + 1;
 
@@ -257,27 +304,30 @@ module dv_gate_axi_mem
                              arcache_s,
                              arprot_s,
                              READ_ID_LAST,
-                             READ_LATENCY
+                             read_latency
                              ));
+        if (first_read < 0 && arid_s < READ_ID_LAST) first_read = cycle;
       end
-      arready <= read_queue.size() < QUEUE_DEPTH && !stall();
+      arready <= read_queue.size() < queue_depth && !stall();
 
-      // Send read beats
+      // Send read beats, a burst at a time
       if (rvalid && rready_s === 1'b1) begin
         read_beat++;
-        if (read_beat == read_queue[0].beats) begin
-          void'(read_queue.pop_front());
-          read_beat = 0;
+        if (read_beat == read_queue[read_index].beats) begin
+          read_queue.delete(read_index);
+          read_beat  = 0;
+          read_index = -1;
         end
       end
       if (!(rvalid && rready_s !== 1'b1)) begin
-        if (read_queue.size() > 0 && read_queue[0].ready <= cycle && !stall()) begin
-          automatic longint unsigned line = (read_queue[0].addr >> LINE_SHIFT) + read_beat;
+        if (read_index < 0) read_index = next_read();
+        if (read_index >= 0 && !stall(r_stall_percent)) begin
+          automatic longint unsigned line = (read_queue[read_index].addr >> LINE_SHIFT) + read_beat;
           rvalid <= 1'b1;
-          rid <= read_queue[0].id;
+          rid <= read_queue[read_index].id;
           rdata <= lines.exists(line) ? lines[line] : '0;
           rresp <= dv_pkg::AXI_RESP_OKAY;
-          rlast <= read_beat + 1 == read_queue[0].beats;
+          rlast <= read_beat + 1 == read_queue[read_index].beats;
         end else begin
           rvalid <= 1'b0;
         end
@@ -296,10 +346,10 @@ module dv_gate_axi_mem
                               awcache_s,
                               awprot_s,
                               WRITE_ID_LAST,
-                              WRITE_LATENCY
+                              write_latency
                               ));
       end
-      awready <= write_queue.size() < QUEUE_DEPTH && !stall();
+      awready <= write_queue.size() < queue_depth && !stall();
 
       // Take write beats for the oldest request
       if (wvalid_s === 1'b1 && wready) begin
@@ -316,7 +366,7 @@ module dv_gate_axi_mem
         end
         if (write_beat == write_queue[0].beats) begin
           automatic burst_t done = write_queue.pop_front();
-          done.ready = cycle + WRITE_LATENCY;
+          done.ready = cycle + write_latency;
           response_queue.push_back(done);
           write_beat = 0;
         end
@@ -325,6 +375,7 @@ module dv_gate_axi_mem
 
       // Send write responses
       if (bvalid && bready_s === 1'b1) begin
+        if (bid <= WRITE_ID_LAST) last_store = cycle;
         void'(response_queue.pop_front());
       end
       if (!(bvalid && bready_s !== 1'b1)) begin

@@ -232,6 +232,7 @@ module dv_gate_job_tb;
     logic [REG_DATA_W-1:0] value, status, head, irq_seen;
     logic [REG_ADDR_W-1:0] read_back[$];
     longint unsigned expected_head, max_cycles, start;
+    int unsigned early_reset;
 
     if (!$value$plusargs(
             "mem=%s", mem_path
@@ -242,6 +243,9 @@ module dv_gate_job_tb;
         )) begin
       $fatal(1, "+mem, +regs and +dump are required");
     end
+    // Hold reset from the start with +early_reset=1, so that no checker bound
+    // into the RTL sees a clock edge before the first reset
+    if ($value$plusargs("early_reset=%d", early_reset) && early_reset != 0) rst_n = 1'b0;
     u_mem.load(mem_path);
 
     // Reset with every input idle

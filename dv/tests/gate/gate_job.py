@@ -241,6 +241,7 @@ class Dump(Env):
         self.registers = {}
         self.irq_seen = 0
         self.cycles = None
+        self.window = None
         self.violations = []
         finished = False
         names = {offset: name for name, offset in REGS.items()}
@@ -258,6 +259,8 @@ class Dump(Env):
                 self.irq_seen = int(fields[1], 16)
             elif kind == "C" and len(fields) == 2:
                 self.cycles = int(fields[1])
+            elif kind == "W" and len(fields) == 3:
+                self.window = (int(fields[1]), int(fields[2]))
             elif kind == "V":
                 self.violations.append(" ".join(fields[1:]))
             elif kind == "END":
