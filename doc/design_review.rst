@@ -95,7 +95,8 @@ regression today.
      - Panel tile walk, and utilization counted from the first operand read
        request to the last store's B response.
      - ``top_perf`` (first panel grown as operands arrive) and
-       ``top_perf_tiled`` (equal 64x64 tiles)
+       ``top_perf_tiled`` (equal 64x64 tiles), and the same jobs in an SV
+       testbench (``make perf-sv``, ``make perf-sv-tiled``)
      - Runs; ``top_perf`` 93.6%, ``top_perf_tiled`` 88.6%, below target (a
        known issue)
    * - 9
