@@ -25,20 +25,20 @@ module dv_stream_conv
 
   localparam int unsigned STEP_W = 5;
 
+  // A product is stored one step after its operands are chosen, so no step reads the product
+  // of the step just before it.
   typedef enum logic [STEP_W-1:0] {
+    SETUP_WS1,
     SETUP_ROW,
     SETUP_SROW,
     SETUP_SPITCH1,
     SETUP_SSPITCH1,
     SETUP_SROW1,
     SETUP_SSROW1,
-    SETUP_WS1,
     SETUP_WS1PITCH,
     SETUP_WS1SPITCH,
     SETUP_PADROW,
     SETUP_PADSROW,
-    SETUP_PADPITCH,
-    SETUP_PADSPITCH,
     SETUP_DIVIDE,
     SETUP_QS,
     SETUP_RS,
@@ -46,6 +46,8 @@ module dv_stream_conv
     SETUP_QSSROW,
     SETUP_RSPITCH,
     SETUP_RSSPITCH,
+    SETUP_PADPITCH,
+    SETUP_PADSPITCH,
     SETUP_SUMS,
     SETUP_WRAPS,
     SETUP_FIRST,
@@ -67,6 +69,9 @@ module dv_stream_conv
   logic        [    LANE_W-1:0] lane_q;
   logic        [SPM_ADDR_W-1:0] mul_a;
   logic        [SPM_ADDR_W-1:0] mul_b;
+  logic        [SPM_ADDR_W-1:0] mul_a_q;
+  logic        [SPM_ADDR_W-1:0] mul_b_q;
+  setup_e                       mul_step_q;
   logic        [SPM_ADDR_W-1:0] mul_p;
 
   // Descriptor fields and products
@@ -214,7 +219,24 @@ module dv_stream_conv
       end
     endcase
   end
-  assign mul_p = mul_a * mul_b;
+
+  // Register the operands, then multiply in the next cycle
+  always_ff @(posedge clk) begin
+    if (setup_q != SETUP_DONE) begin
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_step_q <= SETUP_DONE;
+    end else begin
+      mul_step_q <= conv_start ? SETUP_DONE : setup_q;
+    end
+  end
+
+  assign mul_p = mul_a_q * mul_b_q;
 
   // Run the setup steps
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,7 +244,7 @@ module dv_stream_conv
       setup_q <= SETUP_DONE;
       lane_q  <= '0;
     end else if (conv_start) begin
-      setup_q <= SETUP_ROW;
+      setup_q <= SETUP_WS1;
     end else begin
       case (setup_q)
         SETUP_DIVIDE: begin
@@ -252,9 +274,9 @@ module dv_stream_conv
 
   assign conv_ready = (setup_q == SETUP_DONE) && !conv_start;
 
-  // Store each product and the sums made of them
+  // Store each product a cycle after its step
   always_ff @(posedge clk) begin
-    case (setup_q)
+    case (mul_step_q)
       SETUP_ROW:       row_q <= mul_p;
       SETUP_SROW:      srow_q <= mul_p;
       SETUP_SPITCH1:   spitch1_q <= mul_p;
@@ -268,26 +290,34 @@ module dv_stream_conv
       SETUP_PADSROW:   padsrow_q <= mul_p;
       SETUP_PADPITCH:  padpitch_q <= mul_p;
       SETUP_PADSPITCH: padspitch_q <= mul_p;
-      SETUP_QS: begin
-        qs_q      <= mul_p;
-        wrap_at_q <= conv_desc.out_w - remainder_q;
-        wrap_dx_q <= remainder_q - conv_desc.out_w;
-        last_x_q  <= conv_desc.out_w - 16'd1;
-      end
+      SETUP_QS:        qs_q <= mul_p;
       SETUP_RS:        rs_q <= mul_p;
       SETUP_QSROW:     qsrow_q <= mul_p;
       SETUP_QSSROW:    qssrow_q <= mul_p;
       SETUP_RSPITCH:   rspitch_q <= mul_p;
       SETUP_RSSPITCH:  rsspitch_q <= mul_p;
+      default: begin
+      end
+    endcase
+  end
+
+  // Store the sums made of the products
+  always_ff @(posedge clk) begin
+    case (setup_q)
+      SETUP_QS: begin
+        wrap_at_q <= conv_desc.out_w - remainder_q;
+        wrap_dx_q <= remainder_q - conv_desc.out_w;
+        last_x_q  <= conv_desc.out_w - 16'd1;
+      end
       SETUP_SUMS: begin
-        base_addr_q      <= conv_desc.ifm_addr - padrow_q - padpitch_q;
-        base_scale_q     <= conv_desc.ifm_scale_addr - padsrow_q - padspitch_q;
         one_wrap_addr_q  <= srow1_q - ws1pitch_q;
         one_wrap_scale_q <= ssrow1_q - ws1spitch_q;
         stripe_addr_q    <= qsrow_q + rspitch_q;
         stripe_scale_q   <= qssrow_q + rsspitch_q;
       end
       SETUP_WRAPS: begin
+        base_addr_q         <= conv_desc.ifm_addr - padrow_q - padpitch_q;
+        base_scale_q        <= conv_desc.ifm_scale_addr - padsrow_q - padspitch_q;
         stripe_wrap_addr_q  <= stripe_addr_q + one_wrap_addr_q - spitch1_q;
         stripe_wrap_scale_q <= stripe_scale_q + one_wrap_scale_q - sspitch1_q;
       end
