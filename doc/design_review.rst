@@ -117,8 +117,10 @@ regression today.
        cycle, spread over every lane port of that side, and builds one
        K-step for all lanes per cycle.
      - ``array_transpose``, ``array_transpose_rate`` (100% busy transposed
-       and untransposed), ``top_transpose``, ``top_transpose_rate``
-     - Runs
+       and untransposed with ideal and 32-bank models), ``top_transpose``,
+       ``top_transpose_rate``
+     - Runs; under random stalls both transposed is busy 0.996, so
+       ``array_transpose_rate`` is a known issue
    * - 11
      - Depthwise convolution reads a new pixel word per tap per row and is
        bound by scratchpad reads at about one tap per PE per cycle.
