@@ -71,8 +71,7 @@ For an input ``x`` that is not NaN and has ``|x| < 8``:
 #. ``s = u >> 21`` selects the segment (0 to 31), and ``t = u mod 2^21``
    is the position inside it.
 #. ``p1 = C1[s] + floor(C2[s] * t / 2^23)``.
-#. ``p0 = C0[s] + floor(p1 * t / 2^23)``, then ``p0`` is clamped to 0 to
-   ``2^23``.
+#. ``p0 = C0[s] + floor(p1 * t / 2^23)``.
 #. ``P = p0`` when ``x`` has its sign bit clear and ``P = 2^23 - p0``
    otherwise.
 #. The result is the FP32 product of ``x`` and ``P * 2^-23``, with the
@@ -86,7 +85,11 @@ is 2.9e-5, below the required 2^-12 (2.4e-4). Outside [-8, 8] the result
 differs from ``x * Phi(x)`` by less than 1e-13.
 
 The coefficients are integers in units of ``2^-23``. The table is
-generated, with its error check, by ``rtl/vq/dv_vec_gelu_table.py``.
+generated, with its error check, by ``rtl/vq/dv_vec_gelu_table.py``. The
+generator also checks, over every ``u`` below ``2^26``, that ``p1`` lies in
+0 to 3,365,798 and ``p0`` in 4,194,038 to ``2^23``. ``P`` is therefore in 0
+to ``2^23`` without a clamp, and the datapath holds ``p1`` in 22 unsigned
+bits.
 
 ======= ========== ========== ==========
 Segment C0         C1         C2

@@ -17,9 +17,8 @@ module dv_vec_fmul
     output dv_flags_t        fmul_flags_m4
 );
 
-  localparam int unsigned PARTS = 3;
-  localparam int unsigned PIECE_W = 24 / PARTS;
-  localparam int unsigned PART_W = 24 + PIECE_W;
+  localparam int unsigned SIG_W = 24;
+  localparam int unsigned PROD_W = 2 * SIG_W;
   localparam int unsigned RIGHT_MAX = 49;
 
   typedef enum logic [1:0] {
@@ -62,12 +61,16 @@ module dv_vec_fmul
   logic         [       5:0] left_m0;
   logic         [       5:0] right_m0;
   logic         [       8:0] exp_m0;
+  logic         [PROD_W-1:0] rows           [SIG_W];
+  logic         [PROD_W-1:0] rows_sum;
+  logic         [PROD_W-1:0] rows_carry;
 
   logic                      en_m1;
   logic         [      31:0] pass_m1;
   dv_fp_class_e              class_m1;
   logic                      sign_m1;
-  logic         [PART_W-1:0] part_m1        [PARTS];
+  logic         [PROD_W-1:0] sum_m1;
+  logic         [PROD_W-1:0] carry_m1;
   logic                      norm_m1;
   logic                      shift_right_m1;
   logic         [       5:0] left_m1;
@@ -90,25 +93,20 @@ module dv_vec_fmul
   logic         [      47:0] prod_left;
   logic         [      96:0] prod_right;
   logic         [      47:0] frame;
+  logic                      extra;
+  logic         [      47:0] fixed;
 
   logic                      en_m3;
   logic         [      31:0] pass_m3;
   dv_fp_class_e              class_m3;
   logic                      sign_m3;
-  logic                      norm_m3;
-  logic         [      47:0] frame_m3;
+  logic                      tiny_m3;
+  logic         [      23:0] mant_m3;
+  logic                      guard_m3;
   logic                      sticky_m3;
-  logic         [       8:0] exp_m3;
-  logic         [       8:0] exp_less_m3;
+  logic         [       8:0] exp_field_m3;
 
-  logic                      extra;
-  logic         [      47:0] fixed;
-  logic         [      23:0] mant;
-  logic                      guard;
-  logic                      sticky;
   logic                      round_up;
-  logic                      tiny;
-  logic         [       8:0] exp_field;
   logic         [      31:0] packed_sum;
   logic                      ovf;
   logic         [      31:0] result;
@@ -139,7 +137,7 @@ module dv_vec_fmul
   // Plan the shift beside the multiply. The product moves left by the leading zeros of both
   // significands, or by less where the exponent reaches the subnormal range, and right where
   // even the product of the leading ones is subnormal. One more bit of normalization is left
-  // to the rounding stage.
+  // to the end of the shift stage.
   assign lead_sum = 6'(lead_zeros(a_sig)) + 6'(lead_zeros(fmul_b_sig_m0));
   assign room = signed'({2'b00, a_exp}) + signed'({2'b00, fmul_b_exp_m0}) - 10'sd127;
   assign norm_m0 = (signed'({4'b0000, lead_sum}) < room);
@@ -160,16 +158,31 @@ module dv_vec_fmul
     end
   end
 
-  // Multiply the significands by three parts of the second operand
+  // Reduce the partial products to a sum and a carry row. The tree has no carry chain, so the
+  // stage stays short although every operand bit drives a full row.
+  always_comb begin
+    for (int row = 0; row < SIG_W; row++) begin
+      rows[row] = fmul_b_sig_m0[row] ? (PROD_W'(a_sig) << row) : '0;
+    end
+  end
+
+  dv_vec_csa #(
+      .ROWS (SIG_W),
+      .WIDTH(PROD_W)
+  ) u_csa (
+      .csa_rows (rows),
+      .csa_sum  (rows_sum),
+      .csa_carry(rows_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      en_m1    <= fmul_en_m0;
-      pass_m1  <= fmul_a_m0;
-      class_m1 <= class_m0;
-      sign_m1  <= a_sign ^ fmul_b_sign_m0;
-      for (int part = 0; part < PARTS; part++) begin
-        part_m1[part] <= a_sig * fmul_b_sig_m0[PIECE_W*part+:PIECE_W];
-      end
+      en_m1          <= fmul_en_m0;
+      pass_m1        <= fmul_a_m0;
+      class_m1       <= class_m0;
+      sign_m1        <= a_sign ^ fmul_b_sign_m0;
+      sum_m1         <= rows_sum;
+      carry_m1       <= rows_carry;
       norm_m1        <= norm_m0;
       shift_right_m1 <= (right_m0 != '0);
       left_m1        <= left_m0;
@@ -178,13 +191,8 @@ module dv_vec_fmul
     end
   end
 
-  // Add the parts
-  always_comb begin
-    prod = '0;
-    for (int part = 0; part < PARTS; part++) begin
-      prod = prod + (48'(part_m1[part]) << (PIECE_W * part));
-    end
-  end
+  // Add the rows
+  assign prod = sum_m1 + carry_m1;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -206,30 +214,27 @@ module dv_vec_fmul
   assign prod_right = {prod_m2, 49'd0} >> right_m2;
   assign frame = shift_right_m2 ? prod_right[96:49] : prod_left;
 
+  // Finish the normalization
+  assign extra = norm_m2 && !frame[47];
+  assign fixed = extra ? {frame[46:0], 1'b0} : frame;
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      en_m3       <= en_m2;
-      pass_m3     <= pass_m2;
-      class_m3    <= class_m2;
-      sign_m3     <= sign_m2;
-      norm_m3     <= norm_m2;
-      frame_m3    <= frame;
-      sticky_m3   <= shift_right_m2 && (prod_right[48:0] != '0);
-      exp_m3      <= exp_m2;
-      exp_less_m3 <= exp_m2 - 9'd1;
+      en_m3        <= en_m2;
+      pass_m3      <= pass_m2;
+      class_m3     <= class_m2;
+      sign_m3      <= sign_m2;
+      tiny_m3      <= !norm_m2 && !frame[47];
+      mant_m3      <= fixed[47:24];
+      guard_m3     <= fixed[23];
+      sticky_m3    <= (fixed[22:0] != '0) || (shift_right_m2 && (prod_right[48:0] != '0));
+      exp_field_m3 <= extra ? (exp_m2 - 9'd1) : exp_m2;
     end
   end
 
-  // Finish the normalization and round
-  assign extra = norm_m3 && !frame_m3[47];
-  assign fixed = extra ? {frame_m3[46:0], 1'b0} : frame_m3;
-  assign exp_field = extra ? exp_less_m3 : exp_m3;
-  assign tiny = !norm_m3 && !frame_m3[47];
-  assign mant = fixed[47:24];
-  assign guard = fixed[23];
-  assign sticky = (fixed[22:0] != '0) || sticky_m3;
-  assign round_up = guard && (sticky || mant[0]);
-  assign packed_sum = {exp_field, 23'd0} + {8'd0, mant} + 32'(round_up);
+  // Round
+  assign round_up = guard_m3 && (sticky_m3 || mant_m3[0]);
+  assign packed_sum = {exp_field_m3, 23'd0} + {8'd0, mant_m3} + 32'(round_up);
   assign ovf = (packed_sum[31:23] >= 9'd255);
 
   always_comb begin
@@ -247,7 +252,7 @@ module dv_vec_fmul
           result = {sign_m3, 8'hFF, 23'd0};
           flags.overflow = 1'b1;
         end
-        flags.underflow = tiny && (guard || sticky);
+        flags.underflow = tiny_m3 && (guard_m3 || sticky_m3);
       end
     endcase
     if (!en_m3) begin

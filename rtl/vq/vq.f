@@ -7,6 +7,7 @@ rtl/vq/dv_quant_pack.sv
 rtl/vq/dv_quant_col.sv
 rtl/vq/dv_quant.sv
 rtl/vq/dv_vec_gelu_table.sv
+rtl/vq/dv_vec_csa.sv
 rtl/vq/dv_vec_fmul.sv
 rtl/vq/dv_vec_fadd.sv
 rtl/vq/dv_vec_gelu.sv

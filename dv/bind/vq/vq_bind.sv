@@ -53,6 +53,35 @@ bind dv_quant_col dv_quant_col_checker u_dv_quant_col_checker (
     .col_tag_s0    (col_tag_s0)
 );
 
+// A row's p0 sits at stage 19 of the vector unit: the GELU starts at stage 14
+bind dv_vec dv_vec_gelu_checker u_dv_vec_gelu_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .row_valid(valid_q[19]),
+    .row_gelu(tag_q[19].ops.gelu),
+    .row_lanes(lanes_q[19]),
+    .p0(
+    '{
+        g_lane[0].u_lane.u_act.p0_g5,
+        g_lane[1].u_lane.u_act.p0_g5,
+        g_lane[2].u_lane.u_act.p0_g5,
+        g_lane[3].u_lane.u_act.p0_g5,
+        g_lane[4].u_lane.u_act.p0_g5,
+        g_lane[5].u_lane.u_act.p0_g5,
+        g_lane[6].u_lane.u_act.p0_g5,
+        g_lane[7].u_lane.u_act.p0_g5,
+        g_lane[8].u_lane.u_act.p0_g5,
+        g_lane[9].u_lane.u_act.p0_g5,
+        g_lane[10].u_lane.u_act.p0_g5,
+        g_lane[11].u_lane.u_act.p0_g5,
+        g_lane[12].u_lane.u_act.p0_g5,
+        g_lane[13].u_lane.u_act.p0_g5,
+        g_lane[14].u_lane.u_act.p0_g5,
+        g_lane[15].u_lane.u_act.p0_g5
+    }
+    )
+);
+
 bind dv_vq_wr dv_vq_wr_checker u_dv_vq_wr_checker (
     .clk           (clk),
     .rst_n         (rst_n),
