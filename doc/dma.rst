@@ -39,9 +39,11 @@ Item           Rule
 ============== ================================================================
 Read IDs       0 to 31, a free ID per read burst, lowest first
 Write IDs      0 to 15, a free ID per write burst, lowest first
-In flight      32 read bursts and 16 write bursts at most
-AR issue       only when an ID is free; the R channel then waits only on the
-               scratchpad write ports
+In flight      32 read bursts and 16 write bursts at most, and no more read
+               beats than the read cap (see `Read beats in flight`_)
+AR issue       only when an ID is free and the burst's beats fit under the
+               read cap; the R channel then waits only on the scratchpad
+               write ports
 AW issue       only when an ID is free; its W data follows from scratchpad
                reads and never waits on another AXI master
 W order        W beats in AW order, ``wlast`` on each burst's last beat
@@ -76,6 +78,30 @@ R beats of later descriptors are written meanwhile, so loads that follow
 each other run at the full rate.
 
 An R beat with SLVERR or DECERR is not written.
+
+Read beats in flight
+~~~~~~~~~~~~~~~~~~~~
+
+The DMA counts the read beats it has requested and not yet received, and it
+issues a read burst only when the burst's beats fit under the read cap. The
+cap follows the round trip of the memory. One burst at a time is timed from
+its AR to its first R beat, and the cap is set 64 beats above the trip in
+cycles. A trip that would give a lower cap lowers it at once. After every
+eighth trip the cap is set from the shortest of those eight, so that it can
+rise again when the latency grows. The cap is 512 beats after reset and
+never more, which covers 400 cycles of latency at one beat a cycle. It is
+never below 64 beats, so a burst always fits once the reads before it are
+back.
+
+The cap keeps the memory from holding many more ready bursts than it needs
+to keep the R channel busy. A memory can return ready bursts of different
+IDs in any order, so with a deep backlog the bursts of a younger descriptor
+overtake the last bursts of an older one, and the older descriptor is done
+late. This matters when software loads the operands of two GEMM tiles back
+to back and the array waits for the first tile only. Queueing in the memory
+only lengthens a trip, so the shortest trip is the one closest to the
+latency. Note that a memory whose latency changes from burst to burst gets a
+cap set by its shorter trips, so its loads can run below the full rate.
 
 Stores
 ~~~~~~
@@ -117,11 +143,14 @@ DECERR on a B response        0x13    First byte of the write burst
 While ``cmd_dma_abort`` is high the DMA takes no descriptor, reports no
 done, issues no new AR or AW (a request already waiting in its two-entry AR
 or AW output queue still goes out), writes nothing more to the scratchpad,
-and drops the descriptors it holds. It still completes the W data of every
-AW it has issued, reading the scratchpad for it, and it waits for every R
-beat, B response and scratchpad read it has outstanding. ``dma_cmd_idle``
-then rises. After an abort the bytes that the aborted descriptors were
-writing, in the scratchpad or in system memory, are undefined.
+and drops the descriptors it holds. The write ports come from flops, so a
+write can still be offered in the first cycle of the abort, and a write
+that a port was offered and has not taken yet stays offered until it is
+taken. The DMA still completes the W data of every AW it has issued,
+reading the scratchpad for it, and it waits for every R beat, B response
+and scratchpad read it has outstanding. ``dma_cmd_idle`` then rises.
+After an abort the bytes that the aborted descriptors were writing, in the
+scratchpad or in system memory, are undefined.
 
 Reset empties every queue and context. No AXI or scratchpad request is
 driven while ``rst_n`` is low, and a descriptor offered in the first cycle
@@ -215,3 +244,20 @@ The array issued a K-step in every cycle of the 4,097 cycles that the load
 data took. From its first to its last K-step the GEMM kept 99.96% of its
 cycles busy beside the loads and 99.99% alone, 8,195 and 8,193 cycles for
 8,192 K-steps.
+
+The read cap was measured with the tiled form of the MXFP8 GEMM of
+256x256x1024 (``top_perf_tiled``): 16 output tiles of 64x64 whose operand
+panels are loaded into double buffers, so the loads of the second tile are
+queued right behind those of the first. The memory returns reads after 200
+cycles, stalls 10% of R cycles and returns ready bursts in any order. The
+cap settled at 267 beats. The table counts cycles from the first read
+request to the last store response.
+
+=================== ======= ================== ===================
+Read limit          Seed    First K-step after Array busy
+=================== ======= ================== ===================
+32 read IDs only    116     3,557 cycles       89.1%
+Read cap            116     2,599 cycles       91.6%
+Read cap            117     2,620 cycles       91.5%
+Read cap            118     2,629 cycles       91.4%
+=================== ======= ================== ===================

@@ -89,6 +89,9 @@ Command      32         Ring fetch (read) and completion records (write)
 Drain        33         ``out=mem`` result stores, training build (write)
 ============ ========== ================================================
 
+The DMA keeps its read beats in flight under a cap that follows the
+measured round trip, at most 512 beats (see the DMA page).
+
 Responses can return in any order between IDs. The master always accepts R
 and B beats: ``rready`` and ``bready`` can be deasserted for a few cycles
 while a requester's buffer drains, but a requester only issues a read burst

@@ -5,7 +5,10 @@ module dv_dma_ld
   import dv_dma_pkg::*;
 #(
     parameter int unsigned WR_DEPTH = 2,
-    parameter int unsigned RD_IDS = DMA_RD_IDS
+    parameter int unsigned RD_IDS = DMA_RD_IDS,
+    parameter int unsigned RD_BEATS = DMA_RD_BEATS,
+    parameter int unsigned RD_MARGIN = DMA_RD_MARGIN,
+    parameter int unsigned RD_SAMPLES = DMA_RD_SAMPLES
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -38,6 +41,11 @@ module dv_dma_ld
 );
 
   localparam int unsigned ID_W = $clog2(RD_IDS);
+  localparam int unsigned BEATS_W = $clog2(RD_BEATS + 1);
+  localparam int unsigned TRIP_W = BEATS_W;
+  localparam int unsigned SAMPLE_W = $clog2(RD_SAMPLES);
+  localparam logic [TRIP_W-1:0] TRIP_MAX = '1;
+  localparam logic [BEATS_W:0] CAP_MAX = (BEATS_W + 1)'(RD_BEATS);
   localparam int unsigned CARRY_W = DMA_CARRY_BYTES * 8;
   localparam int unsigned WR_COUNT_W = 8;
   localparam int unsigned WR_SEQ_W = 8;
@@ -59,19 +67,22 @@ module dv_dma_ld
   // ---------------------------------------------------------------------------
   // AR issue
 
-  logic        [RD_IDS-1:0] id_busy_q;
-  logic        [      ID_W-1:0] id_free;
-  logic                         id_avail;
-  logic                         ar_killed;
-  logic                         ld_abort_q;
-  logic                         ar_issue;
-  logic                         ar_fifo_ready;
-  logic        [           1:0] ar_fifo_count;
-  dv_axi_ax_t                   ar_req;
-  ld_ctx_t                      ar_ctx;
-  logic signed [           6:0] ar_skew;
-  logic        [          11:0] ar_end;
-  logic        [RD_IDS-1:0] id_release;
+  logic        [ RD_IDS-1:0] id_busy_q;
+  logic        [   ID_W-1:0] id_free;
+  logic                      id_avail;
+  logic                      ar_killed;
+  logic                      ld_abort_q;
+  logic                      ar_issue;
+  logic                      ar_fifo_ready;
+  logic        [        1:0] ar_fifo_count;
+  dv_axi_ax_t                ar_req;
+  ld_ctx_t                   ar_ctx;
+  logic signed [        6:0] ar_skew;
+  logic        [       11:0] ar_end;
+  logic        [ RD_IDS-1:0] id_release;
+  logic        [BEATS_W-1:0] beats_out_q;
+  logic        [BEATS_W-1:0] beats_cap_q;
+  logic                      beats_fit;
 
   // Pick the lowest free ID
   always_comb begin
@@ -84,14 +95,22 @@ module dv_dma_ld
   end
 
   assign id_avail = (id_busy_q != '1);
+
+  // Hold a burst back until its beats fit under the cap on read beats in flight. The memory may
+  // return ready bursts of different IDs in any order, so a backlog deeper than the round trip
+  // needs would let the bursts of a younger descriptor overtake the last ones of an older one.
+  assign beats_fit = ((BEATS_W + 1)'(beats_out_q) + (BEATS_W + 1)'(split_burst.beats_m1)) <
+      (BEATS_W + 1)'(beats_cap_q);
+
   // Drop bursts of killed slots, and under abort from its second cycle on. In the first cycle
   // of an abort a burst that could issue is dropped instead, so the abort reaches the issue
   // and the drop but not the handshake with the splitter.
   assign ar_killed = slot_err_kill[split_burst.slot] || ld_abort_q;
-  assign ld_split_ready = ar_killed || (id_avail && ar_fifo_ready);
-  assign ar_issue = split_ld_valid && !ar_killed && !abort && id_avail && ar_fifo_ready;
+  assign ld_split_ready = ar_killed || (id_avail && beats_fit && ar_fifo_ready);
+  assign ar_issue = split_ld_valid && !ar_killed && !abort && id_avail && beats_fit && ar_fifo_ready;
 
-  assign ld_slot_drop.valid = split_ld_valid && (ar_killed || (abort && id_avail && ar_fifo_ready));
+  assign ld_slot_drop.valid = split_ld_valid &&
+      (ar_killed || (abort && id_avail && beats_fit && ar_fifo_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +185,76 @@ module dv_dma_ld
   assign r_id = mux_dma_r.id[ID_W-1:0];
   assign dma_mux_r_ready = !l1_valid_q || l1_advance;
   assign r_take = mux_dma_r_valid && dma_mux_r_ready;
+
+  // Count read beats in flight: added at AR issue, removed with each R beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_out_q <= '0;
+    end else if (ar_issue || r_take) begin
+      beats_out_q <= beats_out_q - BEATS_W'(r_take) +
+          (ar_issue ? (BEATS_W'(split_burst.beats_m1) + 1'b1) : '0);
+    end
+  end
+
+  // Time one burst at a time from AR issue to its first R beat
+  logic                trip_busy_q;
+  logic [    ID_W-1:0] trip_id_q;
+  logic [  TRIP_W-1:0] trip_time_q;
+  logic                trip_done;
+  logic [SAMPLE_W-1:0] trip_count_q;
+  logic [  TRIP_W-1:0] trip_min_q;
+  logic [  TRIP_W-1:0] trip_low;
+  logic [   BEATS_W:0] cap_trip;
+  logic [   BEATS_W:0] cap_group;
+
+  assign trip_done = trip_busy_q && r_take && (r_id == trip_id_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trip_busy_q <= 1'b0;
+    end else if (trip_done || (!trip_busy_q && ar_issue)) begin
+      trip_busy_q <= !trip_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!trip_busy_q && ar_issue) begin
+      trip_id_q <= id_free;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trip_time_q <= '0;
+    end else if (!trip_busy_q) begin
+      trip_time_q <= '0;
+    end else if (trip_time_q != TRIP_MAX) begin
+      trip_time_q <= trip_time_q + 1'b1;
+    end
+  end
+
+  // Set the cap a margin above the round trip. Queueing in the memory only makes a trip longer,
+  // so a short trip lowers the cap at once, and the shortest trip of each group of samples sets
+  // it, which lets the cap rise again when the latency grows.
+  assign trip_low = ((trip_count_q == '0) || (trip_time_q < trip_min_q)) ? trip_time_q : trip_min_q;
+  assign cap_trip = (BEATS_W + 1)'(trip_time_q) + (BEATS_W + 1)'(RD_MARGIN);
+  assign cap_group = (BEATS_W + 1)'(trip_low) + (BEATS_W + 1)'(RD_MARGIN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trip_count_q <= '0;
+      trip_min_q   <= '0;
+      beats_cap_q  <= BEATS_W'(RD_BEATS);
+    end else if (trip_done) begin
+      trip_count_q <= trip_count_q + 1'b1;
+      trip_min_q   <= trip_low;
+      if (trip_count_q == SAMPLE_W'(RD_SAMPLES - 1)) begin
+        beats_cap_q <= (cap_group < CAP_MAX) ? BEATS_W'(cap_group) : BEATS_W'(RD_BEATS);
+      end else if (cap_trip < (BEATS_W + 1)'(beats_cap_q)) begin
+        beats_cap_q <= BEATS_W'(cap_trip);
+      end
+    end
+  end
 
   // Keep one context per ID: set at AR, stepped by two words per beat
   for (genvar i = 0; i < RD_IDS; i++) begin : g_ctx
@@ -394,7 +483,13 @@ module dv_dma_ld
   assign ld_slot_err.code = (l2_resp_q == AXI_RESP_DECERR) ? ERR_DMA_RD_DECERR : ERR_DMA_RD_SLVERR;
   assign ld_slot_err.addr = l2_addr_q;
 
-  // Write port queues
+  // Write port queues. From the second cycle of an abort a queued word is dropped unless the
+  // port already saw it and has not taken it yet, so that no new write starts under abort.
+  logic [1:0] wr_wait_q;
+  logic [1:0] wr_hide;
+  logic [1:0] wr_out_valid;
+  logic [1:0] wr_drop;
+
   for (genvar p = 0; p < 2; p++) begin : g_wr
     dv_fifo #(
         .WIDTH($bits(dv_spm_req_t)),
@@ -405,11 +500,24 @@ module dv_dma_ld
         .in_valid(wr_push[p]),
         .in_ready(wr_fifo_ready[p]),
         .in_data(wr_push_data[p]),
-        .out_valid(dma_spm_wr_req_valid[p]),
-        .out_ready(spm_dma_wr_req_ready[p]),
+        .out_valid(wr_out_valid[p]),
+        .out_ready(spm_dma_wr_req_ready[p] || wr_hide[p]),
         .out_data(dma_spm_wr_req[p]),
         .count(wr_fifo_count[p])
     );
+
+    assign wr_hide[p] = ld_abort_q && !wr_wait_q[p];
+    assign wr_drop[p] = wr_out_valid[p] && wr_hide[p];
+    assign dma_spm_wr_req_valid[p] = wr_out_valid[p] && !wr_hide[p];
+  end
+
+  // Note each word the ports saw and did not take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_wait_q <= '0;
+    end else begin
+      wr_wait_q <= dma_spm_wr_req_valid & ~spm_dma_wr_req_ready;
+    end
   end
 
   // Count words taken and not yet committed
@@ -421,23 +529,32 @@ module dv_dma_ld
       wr_count_q <= wr_count_q
           + ((l2_advance && !abort) ? WR_COUNT_W'(l2_count) : '0)
           - (abort ? WR_COUNT_W'(spill_count_q) : '0)
+          - WR_COUNT_W'(wr_drop[0]) - WR_COUNT_W'(wr_drop[1])
           - WR_COUNT_W'(spm_dma_wr_rsp[0].wdone) - WR_COUNT_W'(spm_dma_wr_rsp[1].wdone);
     end
   end
 
-  // Number each port's writes and count its commits, which wdone reports in write order
+  // Number each port's writes and count its commits, which wdone reports in write order. The
+  // words dropped under abort are the youngest on their port, so their numbers are given back.
   logic [1:0][WR_SEQ_W-1:0] wr_seq_q;
   logic [1:0][WR_SEQ_W-1:0] wr_done_seq_q;
+  logic [1:0][WR_SEQ_W-1:0] wr_open_next;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_seq_q <= '0;
       wr_done_seq_q <= '0;
     end else begin
       for (int p = 0; p < 2; p++) begin
-        wr_seq_q[p] <= wr_seq_q[p] + WR_SEQ_W'(wr_push[p]);
+        wr_seq_q[p] <= wr_seq_q[p] + WR_SEQ_W'(wr_push[p]) - WR_SEQ_W'(wr_drop[p]);
         wr_done_seq_q[p] <= wr_done_seq_q[p] + WR_SEQ_W'(spm_dma_wr_rsp[p].wdone);
       end
     end
+  end
+
+  // Count the words of each port still to commit after this cycle
+  for (genvar p = 0; p < 2; p++) begin : g_open
+    assign wr_open_next[p] = wr_seq_q[p] + WR_SEQ_W'(wr_push[p]) - WR_SEQ_W'(wr_drop[p]) -
+        wr_done_seq_q[p] - WR_SEQ_W'(spm_dma_wr_rsp[p].wdone);
   end
 
   // Keep each slot's latest write number per port, until wdone counts past it
@@ -448,16 +565,21 @@ module dv_dma_ld
     for (genvar p = 0; p < 2; p++) begin : g_port
       logic slot_push;
       logic [WR_SEQ_W-1:0] slot_ahead;
+      logic slot_dropped;
 
-      assign slot_push  = wr_push[p] && (wr_push_slot[p] == DMA_SLOT_W'(i));
+      assign slot_push = wr_push[p] && (wr_push_slot[p] == DMA_SLOT_W'(i));
       assign slot_ahead = slot_seq_q[i][p] - wr_done_seq_q[p];
+
+      // Under abort, release a slot whose latest word on the port is no longer open
+      assign slot_dropped = ld_abort_q &&
+          ((slot_ahead - WR_SEQ_W'(spm_dma_wr_rsp[p].wdone)) >= wr_open_next[p]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_pend_q[i][p] <= 1'b0;
         end else if (slot_push) begin
           slot_pend_q[i][p] <= 1'b1;
-        end else if (slot_ahead < WR_SEQ_W'(spm_dma_wr_rsp[p].wdone)) begin
+        end else if (slot_dropped || (slot_ahead < WR_SEQ_W'(spm_dma_wr_rsp[p].wdone))) begin
           slot_pend_q[i][p] <= 1'b0;
         end
       end

@@ -20,6 +20,12 @@ package dv_dma_pkg;
   localparam int unsigned DMA_OFS_W = $clog2(DMA_BEAT_BYTES);
   localparam int unsigned DMA_WORD_OFS_W = $clog2(SPM_WORD_BYTES);
 
+  // Read beats in flight: the most, the room kept above the measured round trip, and the
+  // round trips that make up one measurement
+  localparam int unsigned DMA_RD_BEATS = 512;
+  localparam int unsigned DMA_RD_MARGIN = 64;
+  localparam int unsigned DMA_RD_SAMPLES = 8;
+
   // Words one burst touches, and the word index within a burst
   localparam int unsigned DMA_WORDS_W = 7;
   localparam int unsigned DMA_WIDX_W = 8;

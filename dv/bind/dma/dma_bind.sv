@@ -47,7 +47,13 @@ bind dv_dma_ld dv_dma_ld_checker u_dv_dma_ld_checker (
     .wr_seq(wr_seq_q),
     .wr_done_seq(wr_done_seq_q),
     .slot_pend(slot_pend_q),
-    .slot_writing(ld_slot_writing)
+    .slot_writing(ld_slot_writing),
+    .beats_out(beats_out_q),
+    .beats_cap(beats_cap_q),
+    .ar_beats_m1(split_burst.beats_m1),
+    .cap_hold(split_ld_valid && !ar_killed && id_avail && !beats_fit),
+    .wr_valid(dma_spm_wr_req_valid),
+    .wr_ready(spm_dma_wr_req_ready)
 );
 
 bind dv_dma_st dv_dma_st_checker #(

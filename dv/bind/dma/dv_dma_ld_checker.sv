@@ -14,12 +14,41 @@ module dv_dma_ld_checker (
     input logic [ 1:0][7:0] wr_seq,
     input logic [ 1:0][7:0] wr_done_seq,
     input logic [ 7:0][1:0] slot_pend,
-    input logic [ 7:0]      slot_writing
+    input logic [ 7:0]      slot_writing,
+    input logic [ 9:0]      beats_out,
+    input logic [ 9:0]      beats_cap,
+    input logic [ 4:0]      ar_beats_m1,
+    input logic             cap_hold,
+    input logic [ 1:0]      wr_valid,
+    input logic [ 1:0]      wr_ready
 );
+
+  import dv_dma_pkg::*;
 
   // Give each read burst its own ID
   a_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) ar_issue |-> !id_busy[id_free]);
+
+  // Keep read beats in flight under the cap
+  a_beats_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_issue |-> (11'(beats_out) + 11'(ar_beats_m1) < 11'(beats_cap)));
+
+  a_beats_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beats_out <= 10'(DMA_RD_BEATS)) && (beats_cap <= 10'(DMA_RD_BEATS)) &&
+      (beats_cap > 10'(DMA_RD_MARGIN - 1)));
+
+  // See the cap hold a burst back, and drop below its reset value
+  c_cap_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) cap_hold);
+
+  c_cap_low :
+  cover property (@(posedge clk) disable iff (!rst_n) beats_cap < 10'(DMA_RD_BEATS));
+
+  // Take no R beat that was not asked for
+  a_beats_known :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> (beats_out != '0));
 
   // Take R beats only for IDs in flight
   a_r_known_id :
@@ -28,6 +57,23 @@ module dv_dma_ld_checker (
   // Start no scratchpad write under abort
   a_no_write_under_abort :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> (wr_push == '0));
+
+  // Offer no new write from the second cycle of an abort
+  logic       abort_q;
+  logic [1:0] wr_wait_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q   <= 1'b0;
+      wr_wait_q <= '0;
+    end else begin
+      abort_q   <= abort;
+      wr_wait_q <= wr_valid & ~wr_ready;
+    end
+  end
+
+  a_no_new_write_under_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abort && abort_q) |-> ((wr_valid & ~wr_wait_q) == '0));
 
   // Never commit more writes than were sent
   a_count_bound :

@@ -94,3 +94,41 @@ dma_abort_states_FILES := $(DMA_TEST_FILES)
 dma_abort_states_MODULE := test_dma_abort_states
 dma_abort_states_DIR := dv/tests/dma
 dma_abort_states_SEED := 31
+
+# Abort swept cycle by cycle across a 3D strided descriptor's walk
+TESTS += dma_abort_walk
+dma_abort_walk_KIND := cocotb
+dma_abort_walk_TOP := dv_dma_tb
+dma_abort_walk_FILES := $(DMA_TEST_FILES)
+dma_abort_walk_MODULE := test_dma_stress
+dma_abort_walk_DIR := dv/tests/dma
+dma_abort_walk_TESTCASE := \.abort_walk$$
+dma_abort_walk_SEED := 41
+
+# Random streams with up to 8 descriptors in flight, errors and aborts: $1 test name, $2 seed.
+# Around 90 s each alone, more on a loaded machine
+define dma_stress_test
+TESTS += $1
+$1_KIND := cocotb
+$1_TOP := dv_dma_tb
+$1_FILES := $(DMA_TEST_FILES)
+$1_MODULE := test_dma_stress
+$1_DIR := dv/tests/dma
+$1_TESTCASE := \.stress$$$$
+$1_SEED := $2
+$1_TIMEOUT := 600
+endef
+$(eval $(call dma_stress_test,dma_stress_1,51))
+$(eval $(call dma_stress_test,dma_stress_2,52))
+$(eval $(call dma_stress_test,dma_stress_3,53))
+$(eval $(call dma_stress_test,dma_stress_4,54))
+
+# Read beats in flight against fixed latencies that fall and rise
+TESTS += dma_read_cap
+dma_read_cap_KIND := cocotb
+dma_read_cap_TOP := dv_dma_tb
+dma_read_cap_FILES := $(DMA_TEST_FILES)
+dma_read_cap_MODULE := test_dma_stress
+dma_read_cap_DIR := dv/tests/dma
+dma_read_cap_TESTCASE := \.read_cap$$
+dma_read_cap_SEED := 42

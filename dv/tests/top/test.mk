@@ -132,3 +132,13 @@ $1_RANDOM_INIT := $(TOP_RANDOM_ALL)
 endef
 $(eval $(call top_reset_test,top_reset_inference,301,0))
 $(eval $(call top_reset_test,top_reset_training,302,1))
+
+# DMA-heavy job streams with semaphores against the array and the VQ: $1 test name, $2 seed
+define top_dma2_test
+$(call top_test,$1,dma_jobs,$2,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
+$1_MODULE := test_top_dma2
+$1_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
+$1_TIMEOUT := 600
+endef
+$(eval $(call top_dma2_test,top_dma2_1,231))
+$(eval $(call top_dma2_test,top_dma2_2,232))
