@@ -154,10 +154,37 @@ WSTRB covers exactly its columns. Rows are stored in the order of the tile
 walk. With ``acc=load`` the partial sums are still read from ``out_addr`` in
 the scratchpad, with the same ``out_pitch``.
 
-The drain keeps at most 16 stores outstanding. At a write latency of ``L``
-cycles it therefore stores at most 16 rows every ``L`` cycles, and tiles
-that drain faster than that hold the array until their rows have been
-sent.
+The drain keeps up to 512 stores outstanding. Since it reads at most one
+row per cycle, this covers the 400-cycle write latency of the
+specification's system memory with room for the interconnect. A long GEMM
+or CONV therefore keeps the array as busy with ``out_kind`` 1 as with
+``out_kind`` 0. The engine's testbench measured E4M3 GEMMs of 8 tiles per
+stripe against a scratchpad model without stalls and a memory model that
+answers every store 400 cycles after it takes it, counting busy cycles as
+`Rate`_ does:
+
+====== ====== =========== =========== =========== ==================
+K      Tiles  K-steps     Busy,       Busy,       Most stores in
+              per tile    out_kind 0  out_kind 1  flight
+====== ====== =========== =========== =========== ==================
+448    64     28          100%        100%        232
+1,024  32     64          100%        100%        112
+64     64     4           15.0%       15.0%       240
+====== ====== =========== =========== =========== ==================
+
+With 4 K-steps per tile both runs are bound by the drain, at 0.6 rows per
+cycle. From issue to retirement each run with ``out_kind`` 1 took 397 or
+398 cycles longer, the latency of its last stores.
+
+To report the first failing store, the drain keeps the address of every
+store in flight in a table of 32 runs. A run holds a start address, a step
+below 1 MiB and a count, so the rows of one tile, which lie ``out_pitch``
+apart, take one entry, and a run ends where the next row does not continue
+its step. A store waits while 30 runs are in the table. With tiles of 16
+rows that allows about 480 stores in flight, and with fewer rows per tile
+proportionally fewer. The address of a failing store is known five cycles
+after its error response, so a descriptor that retires with a store error
+can retire up to five cycles later than one without.
 
 The descriptor retires once the B responses of all its stores have arrived.
 A store that gets SLVERR or DECERR does not stop it. It retires with
@@ -531,8 +558,21 @@ the last row of its last tile has been committed to the scratchpad, or with
 writes the rows of the next descriptor while the writes of earlier ones are
 still waiting for their commit or B response, so the array does not wait for
 the write latency. Up to four descriptors can wait to retire this way.
-Descriptors retire in issue order. After a descriptor retires with a store
-error, the engine reports no further descriptor until the abort.
+While four wait, the last row of the next descriptor waits for the first of
+them to retire, and the rows behind it wait too. Descriptors retire in
+issue order. After a descriptor retires with a store error, the engine
+reports no further descriptor until the abort.
+
+The drain counts its scratchpad writes and its stores with 12-bit sequence
+numbers and keeps, for each waiting descriptor, the numbers of its last
+writes. A descriptor can retire once the completed count has reached them,
+which the drain decides from the sign of the difference. To keep that sign
+exact, the drain stops issuing writes of one kind once 1,024 of them have
+been issued after the last write of that kind of the oldest waiting
+descriptor, and resumes when that descriptor retires. A store descriptor waits for at most the write latency after its
+last store, and the drain issues at most one write of each kind per cycle,
+so the stall happens only when write responses take longer than about
+1,000 cycles. It never happens at the specified 400-cycle latency.
 
 An abort stops the engine at the next block boundary. A tile that has
 started is closed with one block of zeros, because a PE needs the end of a

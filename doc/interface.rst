@@ -89,7 +89,8 @@ Command      32         Ring fetch (read) and completion records (write)
 Drain        33         ``out=mem`` result stores, training build (write)
 ============ ========== ================================================
 
-The DMA keeps its read beats in flight under a cap that follows the
+The drain keeps up to 512 single-beat stores in flight on ID 33.
+The DMA also keeps its read beats in flight under a cap that follows the
 measured round trip, at most 512 beats (see the DMA page).
 
 Responses can return in any order between IDs. The master always accepts R
@@ -549,8 +550,8 @@ Retirement and footprints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A DMA load, GEMM, CONV, DWCONV, VEC or QUANT retires when its last
-scratchpad write has been committed to the SRAM. A DMA store, and a GEMM or
-CONV with ``out_kind`` 1, retires when the B responses of all its writes
+scratchpad write has been committed to the SRAM. A DMA store, and a GEMM, CONV or
+DWCONV with ``out_kind`` 1, retires when the B responses of all its writes
 have arrived. Descriptors of one queue retire in order.
 
 An engine starts its next descriptor while earlier ones of the same queue

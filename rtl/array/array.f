@@ -9,5 +9,6 @@ rtl/array/dv_array_skew.sv
 rtl/array/dv_array_grid.sv
 rtl/array/dv_array_reload.sv
 rtl/array/dv_array_drain.sv
+rtl/array/dv_array_writer_runs.sv
 rtl/array/dv_array_writer.sv
 rtl/array/dv_array.sv

@@ -6,7 +6,8 @@ module dv_array_writer
 #(
     parameter  bit          TRAINING    = 1'b0,
     parameter  int unsigned ROW_DEPTH   = 4,
-    parameter  int unsigned MEM_WRITES  = 16,
+    parameter  int unsigned MEM_WRITES  = 512,
+    parameter  int unsigned MEM_RUNS    = 32,
     localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
 ) (
     input  logic                           clk,
@@ -49,6 +50,17 @@ module dv_array_writer
   localparam int unsigned SEQ_W = 12;
   localparam int unsigned RETIRE_DEPTH = 4;
 
+  // Writes stop while the oldest waiting descriptor's mark is SEQ_LIMIT writes
+  // behind, and a held store error trails the stores by at most ERROR_LAG. Both
+  // stay below half the sequence range, so the sign of a difference orders them.
+  localparam logic [SEQ_W-1:0] SEQ_LIMIT = SEQ_W'(1024);
+  localparam logic [SEQ_W-1:0] ERROR_LAG = SEQ_W'(1536);
+
+  // Check the sizes that the sequence window relies on
+  if ((MEM_WRITES > SEQ_LIMIT) || (MEM_RUNS & (MEM_RUNS - 1)) != 0 || (MEM_RUNS < 4)) begin : g_bad_size
+    $error("dv_array_writer: MEM_WRITES above %0d or MEM_RUNS not a power of 2 from 4", SEQ_LIMIT);
+  end
+
   typedef struct packed {
     logic [DESC_INDEX_W-1:0] index;
     logic [SEQ_W-1:0]        spm_mark;
@@ -72,7 +84,9 @@ module dv_array_writer
   logic              [         SEQ_W-1:0] spm_issued_q;
   logic              [         SEQ_W-1:0] spm_acked_q;
   logic              [         SEQ_W-1:0] spm_ahead;
+  logic              [         SEQ_W-1:0] spm_distance;
   logic                                   spm_reached;
+  logic                                   spm_seq_room;
 
   logic                                   mem_free;
   // The inference build uses no memory address
@@ -81,14 +95,21 @@ module dv_array_writer
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   mem_idle;
   logic                                   mem_error;
+  logic                                   mem_fault_ready;
   dv_err_e                                mem_code;
   logic              [    AXI_ADDR_W-1:0] mem_fault;
   logic              [         SEQ_W-1:0] mem_error_seq;
   logic              [         SEQ_W-1:0] mem_issued;
   logic              [         SEQ_W-1:0] mem_acked;
   logic              [         SEQ_W-1:0] mem_ahead;
+  logic              [         SEQ_W-1:0] mem_distance;
   logic              [         SEQ_W-1:0] error_behind;
   logic                                   mem_reached;
+  logic                                   mem_seq_room;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   mem_track_miss;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   head_error;
 
   logic                                   retire_push;
@@ -97,6 +118,10 @@ module dv_array_writer
   dv_writer_retire_t                      retire_in;
   dv_writer_retire_t                      retire_head;
   logic                                   retire_pop;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   last_row_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   stop_q;
   logic                                   done_fire;
 
@@ -130,12 +155,19 @@ module dv_array_writer
       if (flush) begin
         row_pop = 1'b1;
       end else if (!row_head.desc_last || retire_in_ready) begin
-        row_pop = row_to_mem ? mem_free : (row_to_spm ? req_load : 1'b1);
+        if (row_to_mem) begin
+          row_pop = mem_free && mem_seq_room;
+        end else if (row_to_spm) begin
+          row_pop = req_load && spm_seq_room;
+        end else begin
+          row_pop = 1'b1;
+        end
       end
     end
   end
   assign req_take = row_pop && !flush && row_to_spm;
   assign mem_take = row_pop && !flush && row_to_mem;
+  assign last_row_held = row_valid && !flush && row_head.desc_last && !retire_in_ready;
 
   // Columns of the row as bytes
   always_comb begin
@@ -188,26 +220,26 @@ module dv_array_writer
     dv_axi_ax_t                   aw_q;
     dv_axi_w_t                    w_q;
     logic       [MEM_COUNT_W-1:0] pending_q;
-    // The burst count keeps room for every address
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic                         fault_in_ready;
-    logic                         fault_valid;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic       [ AXI_ADDR_W-1:0] fault_head;
     logic                         error_q;
     dv_err_e                      code_q;
-    logic       [ AXI_ADDR_W-1:0] fault_q;
     logic       [      SEQ_W-1:0] error_seq_q;
     logic       [      SEQ_W-1:0] issued_q;
     logic       [      SEQ_W-1:0] acked_q;
+    logic       [      SEQ_W-1:0] error_lead;
     logic       [            5:0] beat_offset;
     logic       [ BEAT_BYTES-1:0] beat_mask;
     logic                         b_error;
     logic                         error_clear;
     logic                         error_take;
 
+    logic                         run_room;
+    logic                         run_busy;
+    logic                         fault_ready;
+    logic       [ AXI_ADDR_W-1:0] fault_addr;
+
     // Send one single-beat burst per row, AW and W together
-    assign mem_free = !aw_valid_q && !w_valid_q && (pending_q != MEM_COUNT_W'(MEM_WRITES));
+    assign mem_free = (!aw_valid_q || mux_writer_aw_ready) && (!w_valid_q || mux_writer_w_ready) &&
+        (pending_q != MEM_COUNT_W'(MEM_WRITES)) && run_room;
     assign beat_offset = row_head.mem_addr[5:0];
     assign beat_mask = BEAT_BYTES'(col_bytes) << beat_offset;
 
@@ -248,7 +280,7 @@ module dv_array_writer
     assign writer_mux_w = w_q;
     assign writer_mux_b_ready = 1'b1;
 
-    // Count bursts until their response, and keep their addresses in order
+    // Count bursts until their response
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q <= '0;
@@ -261,21 +293,23 @@ module dv_array_writer
       end
     end
 
-    dv_fifo #(
-        .WIDTH(AXI_ADDR_W),
-        .DEPTH(MEM_WRITES)
-    ) u_fault_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (mem_take),
-        .in_ready (fault_in_ready),
-        .in_data  (row_head.mem_addr),
-        .out_valid(fault_valid),
-        .out_ready(mux_writer_b_valid),
-        .out_data (fault_head),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
+    // Keep the addresses of the stores in flight
+    dv_array_writer_runs #(
+        .MEM_RUNS   (MEM_RUNS),
+        .RUN_COUNT_W(MEM_COUNT_W)
+    ) u_runs (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .writer_runs_take       (mem_take),
+        .writer_runs_addr       (row_head.mem_addr),
+        .writer_runs_resp       (mux_writer_b_valid),
+        .writer_runs_error      (error_take),
+        .writer_runs_clear      (error_clear),
+        .runs_writer_room       (run_room),
+        .runs_writer_busy       (run_busy),
+        .runs_writer_miss       (mem_track_miss),
+        .runs_writer_fault_ready(fault_ready),
+        .runs_writer_fault      (fault_addr)
     );
 
     // Keep the first failing burst in store order with its number. Responses
@@ -288,44 +322,49 @@ module dv_array_writer
       if (!rst_n) begin
         error_q <= 1'b0;
         code_q  <= ERR_NONE;
-        fault_q <= '0;
       end else if (error_clear) begin
         error_q <= 1'b0;
         code_q  <= ERR_NONE;
-        fault_q <= '0;
       end else if (error_take) begin
         error_q <= 1'b1;
         code_q  <= (mux_writer_b.resp == AXI_RESP_DECERR) ? ERR_OUT_WR_DECERR : ERR_OUT_WR_SLVERR;
-        fault_q <= fault_head;
       end
     end
+
+    // Drag a held error's number along once it trails the stores by ERROR_LAG.
+    // Every waiting mark is then newer than it, as it was newer than the true one.
+    assign error_lead = issued_q - error_seq_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         error_seq_q <= '0;
       end else if (!error_clear && error_take) begin
         error_seq_q <= acked_q;
+      end else if (error_q && mem_take && (error_lead == ERROR_LAG)) begin
+        error_seq_q <= error_seq_q + 1'b1;
       end
     end
 
-    assign mem_idle      = !aw_valid_q && !w_valid_q && (pending_q == '0);
-    assign mem_error     = error_q;
-    assign mem_code      = code_q;
-    assign mem_fault     = fault_q;
+    assign mem_idle = !aw_valid_q && !w_valid_q && (pending_q == '0) && !run_busy;
+    assign mem_error = error_q;
+    assign mem_fault_ready = fault_ready;
+    assign mem_code = code_q;
+    assign mem_fault = fault_addr;
     assign mem_error_seq = error_seq_q;
-    assign mem_issued    = issued_q;
-    assign mem_acked     = acked_q;
-
+    assign mem_issued = issued_q;
+    assign mem_acked = acked_q;
 
   end else begin : g_no_mem
     assign mem_free = 1'b0;
     assign mem_idle = 1'b1;
     assign mem_error = 1'b0;
+    assign mem_fault_ready = 1'b1;
     assign mem_code = ERR_NONE;
     assign mem_fault = '0;
     assign mem_error_seq = '0;
     assign mem_issued = '0;
     assign mem_acked = '0;
+    assign mem_track_miss = 1'b0;
     assign writer_mux_aw_valid = 1'b0;
     assign writer_mux_aw = '0;
     assign writer_mux_w_valid = 1'b0;
@@ -358,15 +397,23 @@ module dv_array_writer
   );
 
   // Compare sequence numbers by the sign of their difference, because they wrap
-  assign spm_ahead    = spm_acked_q - retire_head.spm_mark;
-  assign mem_ahead    = mem_acked - retire_head.mem_mark;
+  assign spm_ahead = spm_acked_q - retire_head.spm_mark;
+  assign mem_ahead = mem_acked - retire_head.mem_mark;
   assign error_behind = retire_head.mem_mark - mem_error_seq - SEQ_W'(1);
-  assign spm_reached  = !spm_ahead[SEQ_W-1];
-  assign mem_reached  = !mem_ahead[SEQ_W-1];
-  assign head_error   = mem_error && !error_behind[SEQ_W-1];
+  assign spm_reached = !spm_ahead[SEQ_W-1];
+  assign mem_reached = !mem_ahead[SEQ_W-1];
+  assign head_error = mem_error && !error_behind[SEQ_W-1];
 
-  // Retire the oldest descriptor once its writes have committed or been answered
-  assign done_fire  = retire_valid && !flush && !stop_q && spm_reached && mem_reached;
+  // Stop writes of a kind while the oldest waiting mark is SEQ_LIMIT behind
+  assign spm_distance = spm_issued_q - retire_head.spm_mark;
+  assign mem_distance = mem_issued - retire_head.mem_mark;
+  assign spm_seq_room = !retire_valid || (spm_distance < SEQ_LIMIT);
+  assign mem_seq_room = !retire_valid || (mem_distance < SEQ_LIMIT);
+
+  // Retire the oldest descriptor once its writes have committed or been
+  // answered, and after a store error once its address is known
+  assign done_fire = retire_valid && !flush && !stop_q && spm_reached && mem_reached &&
+      (!head_error || mem_fault_ready);
   assign retire_pop = done_fire || flush;
 
   // Report nothing after a store error until the abort, which drops the rest

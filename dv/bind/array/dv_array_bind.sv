@@ -71,3 +71,19 @@ bind dv_stream_transpose dv_stream_transpose_checker #(
     .issue_trans_block_ready(issue_trans_block_ready),
     .trans_issue_block_data (trans_issue_block_data)
 );
+
+bind dv_array_writer dv_array_writer_checker u_dv_array_writer_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .retire_valid  (retire_valid),
+    .spm_distance  (spm_distance),
+    .mem_distance  (mem_distance),
+    .mem_take      (mem_take),
+    .mem_addr_low  (row_head.mem_addr[1:0]),
+    .mem_track_miss(mem_track_miss),
+    .done_valid    (writer_cmd_done_valid),
+    .head_error    (head_error),
+    .fault_ready   (mem_fault_ready),
+    .last_row_held (last_row_held)
+);

@@ -118,14 +118,15 @@ module dv_array_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       array_cmd_done_valid |-> writer_head_committed && !cmd_array_abort);
 
-  // Keep the waiting descriptor's write numbers well inside half their range, so
-  // that the sign of a difference orders them
+  // Keep the waiting descriptor's write numbers inside half their range, so
+  // that the sign of a difference orders them. The writer stalls at 1,024
+  // writes ahead and keeps at most 64 scratchpad and 512 memory writes behind.
   a_spm_sequence_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writer_retire_valid |-> writer_spm_ahead < 12'd1024 || writer_spm_ahead >= 12'd4032);
+      writer_retire_valid |-> writer_spm_ahead <= 12'd1024 || writer_spm_ahead >= 12'd4032);
   a_mem_sequence_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writer_retire_valid |-> writer_mem_ahead < 12'd1024 || writer_mem_ahead >= 12'd4080);
+      writer_retire_valid |-> writer_mem_ahead <= 12'd1024 || writer_mem_ahead >= 12'd3584);
 
   // Stay quiet while idle
   a_idle_quiet :

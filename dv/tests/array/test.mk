@@ -69,3 +69,14 @@ array_conv_bf16_TIMEOUT := 900
 $(eval $(call array_test,array_dwconv_bf16,bf16_depthwise,31))
 array_dwconv_bf16_PARAMS := TRAINING=1
 array_dwconv_bf16_TIMEOUT := 900
+
+# Result stores at long write latencies: rate, a full retire queue, the
+# sequence number stall and a store error far from the descriptor's end
+$(eval $(call array_test,array_out_mem_rate,out_mem_rate,35))
+array_out_mem_rate_MODULE := test_array_writer
+array_out_mem_rate_PARAMS := TRAINING=1
+array_out_mem_rate_TIMEOUT := 1800
+$(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|sequence_stall|long_store_error,36))
+array_out_mem_writer_MODULE := test_array_writer
+array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1
+array_out_mem_writer_TIMEOUT := 900
