@@ -84,6 +84,19 @@ $(eval $(call top_module_test,top_quant_tails,quant_tails,145,1,test_top_cover))
 $(eval $(call top_module_test,top_fetch_errors,fetch_errors,146,0,test_top_cover))
 $(eval $(call top_module_test,top_register_backpressure,register_backpressure,147,0,test_top_cover))
 $(eval $(call top_module_test,top_abort_result_rows,abort_result_rows,148,1,test_top_cover))
+# Legality boundaries, store retirement and store faults of the training features, in test_top_train2.py
+$(eval $(call top_module_test,top_transpose_limits,transpose_limits,151,1,test_top_train2))
+$(eval $(call top_module_test,top_conv_store_retire,conv_store_retire,152,1,test_top_train2))
+$(eval $(call top_module_test,top_conv_store_faults,conv_store_faults,153,1,test_top_train2))
+# Random streams weighted towards the training features, with the semaphore monitor
+$(eval $(call top_module_test,top_training_focus_1,training_focus,241,1,test_top_train2))
+$(eval $(call top_module_test,top_training_focus_2,training_focus,242,1,test_top_train2))
+top_training_focus_1_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
+top_training_focus_2_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
+top_training_focus_1_RANDOM_INIT := $(TOP_RANDOM_ALL)
+top_training_focus_2_RANDOM_INIT := $(TOP_RANDOM_ALL)
+top_training_focus_1_TIMEOUT := 900
+top_training_focus_2_TIMEOUT := 900
 # Around 100 s each alone, and several times that on a loaded machine
 $(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
 # Around 100 s alone, and up to three times that on a loaded machine

@@ -13,7 +13,7 @@ from tb.env import Env, TestFailure, wait
 from tb.operands import check_bound, make_operand
 from test_top import record_addr
 from test_top_ext import ConvCase, Stage, check_gemm_bound, place_bytes, read_fp32, words
-from test_top_training import Bf16, TransposeCase, check_drain, new_model, pad_to
+from test_top_training import Bf16, TransposeCase, check_drain, conv_to_memory, new_model, pad_to
 
 RING_BASE = 0x0001_0000
 SOURCE = 0x8000_0000
@@ -143,6 +143,7 @@ class PairCase:
                 checked += number
         if self.out_mem:
             check_drain(env, self.label, self.full_at, self.out_pitch, self.m, self.n, self.panel)
+        expect(checked == 3 * self.m * self.n, f"{self.label}: {3 * self.m * self.n - checked} outputs are not finite")
         return checked
 
 
@@ -198,6 +199,10 @@ SHIPPED = {
     "shipped_4bit": (fm.FMT_E2M1, fm.FMT_E2M1, (33, 10, 150)),
     "shipped_bf16": (fm.FMT_BF16, fm.FMT_BF16, (18, 25, 90)),
 }
+SHIPPED_CONV_MEM = (
+    (False, dict(fmt_a=fm.FMT_E5M2, fmt_b=fm.FMT_E4M3, c_in=24, c_out=11, size=(7, 9), kernel=3, stride=2, pad=1, out_size=(4, 5), acc=True)),
+    (True, dict(fmt_a=fm.FMT_MXINT8, fmt_b=fm.FMT_MXINT8, c_in=21, c_out=21, size=(6, 7), kernel=5, stride=1, pad=2, out_size=(6, 7))),
+)
 SHIPPED_CONFIG = MemoryConfig.stalls(0.2, read_latency=100, read_jitter=40, write_latency=40, in_order=False)
 
 
@@ -219,10 +224,19 @@ async def run_shipped(dut, name):
         label = case.label
     cases = [(case, label)]
 
-    # Read both BF16 operands transposed as well, through every reader of the transpose stages
+    # Store a CONV and a DWCONV to memory as well, so that result bursts carry all 8 columns
+    if name == "shipped_conv":
+        for number, (depthwise, spec) in enumerate(SHIPPED_CONV_MEM, 1):
+            stored = conv_to_memory(ConvCase(env, model, rng, number, depthwise=depthwise, **spec))
+            cases.append((stored, stored.label() + " to memory"))
+
+    # Read both BF16 operands transposed as well, through every reader of the transpose stages, then each side alone
     if name == "shipped_bf16":
         transposed = TransposeCase(env, model, rng, 2, m=37, n=19, k=75, trans_a=1, trans_b=1, split=32, panel=2)
         cases.append((transposed, transposed.label))
+        for number, (trans_a, trans_b, m, n, k) in enumerate(((1, 0, 21, 11, 45), (0, 1, 13, 21, 38)), 3):
+            alone = TransposeCase(env, model, rng, number, m=m, n=n, k=k, trans_a=trans_a, trans_b=trans_b, split=16)
+            cases.append((alone, alone.label))
     for number, (case, label) in enumerate(cases):
         ring.add_job(250 + number, case.body, record_addr(250 + number), irq=1)
         dut._log.info("job %d: %s", 250 + number, label)
@@ -230,6 +244,8 @@ async def run_shipped(dut, name):
     expect(all(result.status == STATUS_OK for result in results), f"model outcomes {[result.outcomes() for result in results]}")
     for case, label in cases:
         checked = case.check(env)
+        if isinstance(case, ConvCase) and case.desc.out_kind:
+            check_drain(env, label, case.result_addr, case.out_pitch, case.pixels, case.channels)
         dut._log.info("%s: image matches the model, %d outputs within the bound", label, checked)
     dut._log.info("%.0f s", time.monotonic() - started)
 
@@ -260,5 +276,5 @@ async def shipped_bf16(dut):
 
 @cocotb.test()
 async def shipped_conv(dut):
-    """CONV E4M3 x E2M3, 3x3 stride 2 with bottom and right padding and acc=load, at the shipped size."""
+    """CONV E4M3 x E2M3, 3x3 stride 2 with bottom and right padding and acc=load, at the shipped size, then a CONV and a DWCONV to memory."""
     await run_shipped(dut, "shipped_conv")

@@ -210,6 +210,8 @@ class TransposeCase:
             part = read(self.part_at)
             checked += check_gemm_bound(f"{self.label} first part", 6, 6, part, self.a.part(0, self.split), self.b.part(0, self.split))
             checked += check_gemm_bound(f"{self.label} second part", 6, 6, read(self.split_at), self.a.part(self.split, self.k), self.b.part(self.split, self.k), init=part)
+        results = 4 if self.split else 2
+        expect(checked == results * self.m * self.n, f"{self.label}: {results * self.m * self.n - checked} outputs are not finite")
         return checked
 
 
@@ -432,6 +434,7 @@ class BackwardJob:
         check_drain(env, "dW MX", self.dw_mx_at, self.out_pitch["dw"], n, k, panel=2)
         check_drain(env, "dW BF16", self.dw_bf16_at, self.out_pitch["dw"], n, k)
         check_drain(env, "dX BF16", self.dx_at, self.out_pitch["dx"], m, k)
+        expect(checked == 2 * n * k + m * k, f"backward chain: {2 * n * k + m * k - checked} outputs are not finite")
         return elements, checked
 
 
