@@ -39,11 +39,12 @@ Item           Rule
 ============== ================================================================
 Read IDs       0 to 31, a free ID per read burst, lowest first
 Write IDs      0 to 15, a free ID per write burst, lowest first
-In flight      32 read bursts and 16 write bursts at most, and no more read
+In flight      32 read bursts and 16 write bursts at most, and for every
+               descriptor but the oldest with reads in flight no more read
                beats than the read cap (see `Read beats in flight`_)
-AR issue       only when an ID is free and the burst's beats fit under the
-               read cap; the R channel then waits only on the scratchpad
-               write ports
+AR issue       only when an ID is free and, for a younger descriptor, the
+               burst's beats fit under the read cap; the R channel then
+               waits only on the scratchpad write ports
 AW issue       only when an ID is free; its W data follows from scratchpad
                reads and never waits on another AXI master
 W order        W beats in AW order, ``wlast`` on each burst's last beat
@@ -82,26 +83,39 @@ An R beat with SLVERR or DECERR is not written.
 Read beats in flight
 ~~~~~~~~~~~~~~~~~~~~
 
-The DMA counts the read beats it has requested and not yet received, and it
-issues a read burst only when the burst's beats fit under the read cap. The
-cap follows the round trip of the memory. One burst at a time is timed from
-its AR to its first R beat, and the cap is set 64 beats above the trip in
-cycles. A trip that would give a lower cap lowers it at once. After every
-eighth trip the cap is set from the shortest of those eight, so that it can
-rise again when the latency grows. The cap is 512 beats after reset and
-never more, which covers 400 cycles of latency at one beat a cycle. It is
-never below 64 beats, so a burst always fits once the reads before it are
-back.
+The DMA counts the read beats it has requested and not yet received. When
+every read in flight belongs to the descriptor that is issuing, which is
+then the oldest with reads in flight, its next burst issues as soon as a
+read ID is free. Any other burst issues only when its beats fit under the
+read cap, which follows the round trip of the memory.
+
+One burst at a time is timed from its AR to its first R beat. The DMA keeps
+the shortest and the longest trip of each group of eight, and after the
+eighth it sets the cap 64 beats above the mid-point of the two. The first
+trip after reset sets the cap to the trip plus 64 at once. The cap is 512
+beats after reset and stays between 64 and 512, so a burst always fits once
+the reads before it are back.
 
 The cap keeps the memory from holding many more ready bursts than it needs
 to keep the R channel busy. A memory can return ready bursts of different
 IDs in any order, so with a deep backlog the bursts of a younger descriptor
 overtake the last bursts of an older one, and the older descriptor is done
 late. This matters when software loads the operands of two GEMM tiles back
-to back and the array waits for the first tile only. Queueing in the memory
-only lengthens a trip, so the shortest trip is the one closest to the
-latency. Note that a memory whose latency changes from burst to burst gets a
-cap set by its shorter trips, so its loads can run below the full rate.
+to back and the array waits for the first tile only. The oldest descriptor
+has nothing to overtake, so a single long load keeps up to 32 bursts in
+flight whatever the cap.
+
+The cap settles because a backlog in the memory lengthens the longest trip
+by about the backlog and leaves the shortest near the latency. With a fixed
+latency L and a backlog of B beats above it, a group gives a cap of about
+L + B/2 + 64, so the next backlog is about B/2 + 64. The backlog therefore
+settles near 128 beats, and each group halves its distance from there,
+from above or below. The longest trip alone would feed its own backlog back
+into the cap and drive it to 512. When the latency changes from burst to
+burst, the mid-point follows the middle of the spread rather than its
+shortest trip, which keeps enough reads in flight for the full rate. A drop
+in the latency takes a few groups to reach the cap, because the backlog it
+leaves behind lengthens the trips of those groups.
 
 Stores
 ~~~~~~
@@ -250,14 +264,28 @@ The read cap was measured with the tiled form of the MXFP8 GEMM of
 panels are loaded into double buffers, so the loads of the second tile are
 queued right behind those of the first. The memory returns reads after 200
 cycles, stalls 10% of R cycles and returns ready bursts in any order. The
-cap settled at 267 beats. The table counts cycles from the first read
-request to the last store response.
+table counts cycles from the first read request to the last store response.
 
 =================== ======= ================== ===================
 Read limit          Seed    First K-step after Array busy
 =================== ======= ================== ===================
 32 read IDs only    116     3,557 cycles       89.1%
-Read cap            116     2,599 cycles       91.6%
-Read cap            117     2,620 cycles       91.5%
-Read cap            118     2,629 cycles       91.4%
+Read cap            116     2,576 cycles       91.5%
+Read cap            117     2,856 cycles       91.0%
+Read cap            118     2,596 cycles       91.6%
 =================== ======= ================== ===================
+
+A memory whose latency changes from burst to burst is measured by
+``dma_latency_spread``: aligned loads with a read latency drawn for each
+burst, 10% R stalls and ready bursts returned in any order. The rate counts
+R beats from the first to the last, and the floor is the rate with the 32
+read IDs as the only read limit, less 0.02.
+
+============================ ========== ====== ======================
+Transfer                     Latency    Rate   32 read IDs only
+============================ ========== ====== ======================
+Load 256 KiB, one descriptor 0 to 400   0.894  0.894
+Load 4 KiB, 64 descriptors   0 to 400   0.862  0.836
+Load 256 KiB, one descriptor 200 to 400 0.906  0.907
+Load 4 KiB, 64 descriptors   200 to 400 0.872  0.691
+============================ ========== ====== ======================

@@ -90,8 +90,9 @@ Drain        33         ``out=mem`` result stores, training build (write)
 ============ ========== ================================================
 
 The drain keeps up to 512 single-beat stores in flight on ID 33.
-The DMA also keeps its read beats in flight under a cap that follows the
-measured round trip, at most 512 beats (see the DMA page).
+The DMA also keeps the read beats in flight of every descriptor but the
+oldest under a cap that follows the measured round trip, at most 512 beats
+(see the DMA page).
 
 Responses can return in any order between IDs. The master always accepts R
 and B beats: ``rready`` and ``bready`` can be deasserted for a few cycles

@@ -42,6 +42,7 @@ module dv_dma_ld
 
   localparam int unsigned ID_W = $clog2(RD_IDS);
   localparam int unsigned BEATS_W = $clog2(RD_BEATS + 1);
+  localparam int unsigned OUT_W = $clog2(RD_IDS * (2 ** DMA_BEATS_W) + 1);
   localparam int unsigned TRIP_W = BEATS_W;
   localparam int unsigned SAMPLE_W = $clog2(RD_SAMPLES);
   localparam logic [TRIP_W-1:0] TRIP_MAX = '1;
@@ -67,22 +68,26 @@ module dv_dma_ld
   // ---------------------------------------------------------------------------
   // AR issue
 
-  logic        [ RD_IDS-1:0] id_busy_q;
-  logic        [   ID_W-1:0] id_free;
-  logic                      id_avail;
-  logic                      ar_killed;
-  logic                      ld_abort_q;
-  logic                      ar_issue;
-  logic                      ar_fifo_ready;
-  logic        [        1:0] ar_fifo_count;
-  dv_axi_ax_t                ar_req;
-  ld_ctx_t                   ar_ctx;
-  logic signed [        6:0] ar_skew;
-  logic        [       11:0] ar_end;
-  logic        [ RD_IDS-1:0] id_release;
-  logic        [BEATS_W-1:0] beats_out_q;
-  logic        [BEATS_W-1:0] beats_cap_q;
-  logic                      beats_fit;
+  logic        [    RD_IDS-1:0] id_busy_q;
+  logic        [      ID_W-1:0] id_free;
+  logic                         id_avail;
+  logic                         ar_killed;
+  logic                         ld_abort_q;
+  logic                         ar_issue;
+  logic                         ar_fifo_ready;
+  logic        [           1:0] ar_fifo_count;
+  dv_axi_ax_t                   ar_req;
+  ld_ctx_t                      ar_ctx;
+  logic signed [           6:0] ar_skew;
+  logic        [          11:0] ar_end;
+  logic        [    RD_IDS-1:0] id_release;
+  logic        [     OUT_W-1:0] beats_out_q;
+  logic        [   BEATS_W-1:0] beats_cap_q;
+  logic                         beats_fit;
+  logic                         beats_oldest;
+  logic        [DMA_SLOT_W-1:0] issue_slot_q;
+  logic        [     OUT_W-1:0] older_beats_q;
+  logic                         r_older;
 
   // Pick the lowest free ID
   always_comb begin
@@ -99,8 +104,11 @@ module dv_dma_ld
   // Hold a burst back until its beats fit under the cap on read beats in flight. The memory may
   // return ready bursts of different IDs in any order, so a backlog deeper than the round trip
   // needs would let the bursts of a younger descriptor overtake the last ones of an older one.
-  assign beats_fit = ((BEATS_W + 1)'(beats_out_q) + (BEATS_W + 1)'(split_burst.beats_m1)) <
-      (BEATS_W + 1)'(beats_cap_q);
+  // A burst of the oldest descriptor with reads in flight has nothing to overtake, so it waits
+  // only for an ID.
+  assign beats_oldest = (split_burst.slot == issue_slot_q) ? (older_beats_q == '0) : (beats_out_q == '0);
+  assign beats_fit = beats_oldest ||
+      (((OUT_W + 1)'(beats_out_q) + (OUT_W + 1)'(split_burst.beats_m1)) < (OUT_W + 1)'(beats_cap_q));
 
   // Drop bursts of killed slots, and under abort from its second cycle on. In the first cycle
   // of an abort a burst that could issue is dropped instead, so the abort reaches the issue
@@ -191,8 +199,24 @@ module dv_dma_ld
     if (!rst_n) begin
       beats_out_q <= '0;
     end else if (ar_issue || r_take) begin
-      beats_out_q <= beats_out_q - BEATS_W'(r_take) +
-          (ar_issue ? (BEATS_W'(split_burst.beats_m1) + 1'b1) : '0);
+      beats_out_q <= beats_out_q - OUT_W'(r_take) +
+          (ar_issue ? (OUT_W'(split_burst.beats_m1) + 1'b1) : '0);
+    end
+  end
+
+  // Count the read beats in flight of descriptors before the one issuing. When a new descriptor
+  // issues its first burst, every beat in flight is older.
+  assign r_older = r_take && (ctx_rd[r_id].slot != issue_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_slot_q  <= '0;
+      older_beats_q <= '0;
+    end else if (ar_issue && (split_burst.slot != issue_slot_q)) begin
+      issue_slot_q  <= split_burst.slot;
+      older_beats_q <= beats_out_q - OUT_W'(r_take);
+    end else if (r_older) begin
+      older_beats_q <= older_beats_q - 1'b1;
     end
   end
 
@@ -203,7 +227,12 @@ module dv_dma_ld
   logic                trip_done;
   logic [SAMPLE_W-1:0] trip_count_q;
   logic [  TRIP_W-1:0] trip_min_q;
+  logic [  TRIP_W-1:0] trip_max_q;
   logic [  TRIP_W-1:0] trip_low;
+  logic [  TRIP_W-1:0] trip_high;
+  logic                trip_first;
+  logic                cap_set_q;
+  logic                group_done_q;
   logic [   BEATS_W:0] cap_trip;
   logic [   BEATS_W:0] cap_group;
 
@@ -233,26 +262,45 @@ module dv_dma_ld
     end
   end
 
-  // Set the cap a margin above the round trip. Queueing in the memory only makes a trip longer,
-  // so a short trip lowers the cap at once, and the shortest trip of each group of samples sets
-  // it, which lets the cap rise again when the latency grows.
-  assign trip_low = ((trip_count_q == '0) || (trip_time_q < trip_min_q)) ? trip_time_q : trip_min_q;
-  assign cap_trip = (BEATS_W + 1)'(trip_time_q) + (BEATS_W + 1)'(RD_MARGIN);
-  assign cap_group = (BEATS_W + 1)'(trip_low) + (BEATS_W + 1)'(RD_MARGIN);
+  // Keep the shortest and longest trip of each group of samples
+  assign trip_first = (trip_count_q == '0);
+  assign trip_low   = (trip_first || (trip_time_q < trip_min_q)) ? trip_time_q : trip_min_q;
+  assign trip_high  = (trip_first || (trip_time_q > trip_max_q)) ? trip_time_q : trip_max_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trip_count_q <= '0;
       trip_min_q   <= '0;
-      beats_cap_q  <= BEATS_W'(RD_BEATS);
-    end else if (trip_done) begin
-      trip_count_q <= trip_count_q + 1'b1;
-      trip_min_q   <= trip_low;
-      if (trip_count_q == SAMPLE_W'(RD_SAMPLES - 1)) begin
-        beats_cap_q <= (cap_group < CAP_MAX) ? BEATS_W'(cap_group) : BEATS_W'(RD_BEATS);
-      end else if (cap_trip < (BEATS_W + 1)'(beats_cap_q)) begin
-        beats_cap_q <= BEATS_W'(cap_trip);
+      trip_max_q   <= '0;
+      group_done_q <= 1'b0;
+    end else begin
+      group_done_q <= trip_done && (trip_count_q == SAMPLE_W'(RD_SAMPLES - 1));
+      if (trip_done) begin
+        trip_count_q <= trip_count_q + 1'b1;
+        trip_min_q   <= trip_low;
+        trip_max_q   <= trip_high;
       end
+    end
+  end
+
+  // Set the cap a margin above the mid-point of the group's shortest and longest trip, in the
+  // cycle after the group's last trip. Queueing in the memory lengthens the longest trip by about
+  // the backlog, so the cap adds half the backlog and the backlog settles near twice the margin.
+  // The shortest trip alone would set a cap near the margin whenever the latency varies between
+  // bursts. The first trip after reset sets the cap at once, to keep the first loads shallow.
+  assign cap_trip = (BEATS_W + 1)'(trip_time_q) + (BEATS_W + 1)'(RD_MARGIN);
+  assign cap_group = (BEATS_W + 1)'(({1'b0, trip_min_q} + {1'b0, trip_max_q}) >> 1) +
+      (BEATS_W + 1)'(RD_MARGIN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_set_q   <= 1'b0;
+      beats_cap_q <= BEATS_W'(RD_BEATS);
+    end else if (group_done_q) begin
+      beats_cap_q <= (cap_group < CAP_MAX) ? BEATS_W'(cap_group) : BEATS_W'(RD_BEATS);
+    end else if (trip_done && !cap_set_q) begin
+      cap_set_q   <= 1'b1;
+      beats_cap_q <= (cap_trip < CAP_MAX) ? BEATS_W'(cap_trip) : BEATS_W'(RD_BEATS);
     end
   end
 

@@ -50,6 +50,7 @@ bind dv_dma_ld dv_dma_ld_checker u_dv_dma_ld_checker (
     .slot_writing(ld_slot_writing),
     .beats_out(beats_out_q),
     .beats_cap(beats_cap_q),
+    .ar_oldest(beats_oldest),
     .ar_beats_m1(split_burst.beats_m1),
     .cap_hold(split_ld_valid && !ar_killed && id_avail && !beats_fit),
     .wr_valid(dma_spm_wr_req_valid),

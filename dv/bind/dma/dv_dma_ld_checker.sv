@@ -15,9 +15,10 @@ module dv_dma_ld_checker (
     input logic [ 1:0][7:0] wr_done_seq,
     input logic [ 7:0][1:0] slot_pend,
     input logic [ 7:0]      slot_writing,
-    input logic [ 9:0]      beats_out,
+    input logic [10:0]      beats_out,
     input logic [ 9:0]      beats_cap,
     input logic [ 4:0]      ar_beats_m1,
+    input logic             ar_oldest,
     input logic             cap_hold,
     input logic [ 1:0]      wr_valid,
     input logic [ 1:0]      wr_ready
@@ -29,19 +30,23 @@ module dv_dma_ld_checker (
   a_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) ar_issue |-> !id_busy[id_free]);
 
-  // Keep read beats in flight under the cap
+  // Keep read beats in flight under the cap, except for the oldest descriptor's bursts
   a_beats_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_issue |-> (11'(beats_out) + 11'(ar_beats_m1) < 11'(beats_cap)));
+      ar_issue && !ar_oldest |-> (12'(beats_out) + 12'(ar_beats_m1) < 12'(beats_cap)));
 
   a_beats_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (beats_out <= 10'(DMA_RD_BEATS)) && (beats_cap <= 10'(DMA_RD_BEATS)) &&
+      (beats_out <= 11'(dv_pkg::DMA_RD_IDS * 32)) && (beats_cap <= 10'(DMA_RD_BEATS)) &&
       (beats_cap > 10'(DMA_RD_MARGIN - 1)));
 
-  // See the cap hold a burst back, and drop below its reset value
+  // See the cap hold a burst back, pass one of the oldest descriptor, and drop below its reset value
   c_cap_hold :
   cover property (@(posedge clk) disable iff (!rst_n) cap_hold);
+
+  c_oldest_past_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_issue && ar_oldest && (12'(beats_out) + 12'(ar_beats_m1) >= 12'(beats_cap)));
 
   c_cap_low :
   cover property (@(posedge clk) disable iff (!rst_n) beats_cap < 10'(DMA_RD_BEATS));

@@ -132,3 +132,12 @@ dma_read_cap_MODULE := test_dma_stress
 dma_read_cap_DIR := dv/tests/dma
 dma_read_cap_TESTCASE := \.read_cap$$
 dma_read_cap_SEED := 42
+
+# Load rates with a read latency drawn per burst
+TESTS += dma_latency_spread
+dma_latency_spread_KIND := cocotb
+dma_latency_spread_TOP := dv_dma_tb
+dma_latency_spread_FILES := $(DMA_TEST_FILES)
+dma_latency_spread_MODULE := test_dma_latency
+dma_latency_spread_DIR := dv/tests/dma
+dma_latency_spread_SEED := 43
