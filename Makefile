@@ -61,7 +61,7 @@ help:
 	@echo "  synth-summary    one line per synthesized block"
 	@echo "  eqcheck-<top>    equivalence of a synthesized netlist with its RTL"
 	@echo "  pnr              layout of the PE and the reduced array tile, with sign-off checks"
-	@echo "  gate-test        top-level test of the synthesized reduced top (DMA, GEMM, VEC, QUANT)"
+	@echo "  gate-test        job sets on the synthesized reduced top under three memory timings (gate-test-<run>)"
 	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
 	@echo "  perf-sv          target 4 at shipped size in an SV testbench (perf-sv-tiled: equal 64x64 tiles)"
 	@echo "  clean            remove $(BUILD)/"
@@ -159,7 +159,13 @@ $(addprefix test-,$(TESTS)): test-%:
 $(addprefix test-run-,$(TESTS)): test-run-%:
 	@$(call sim_test,$*) --no-fail
 
-test: $(addprefix test-run-,$(TESTS))
+# Start the longest tests first, so that a parallel run does not end on one
+# of them started last
+TESTS_FIRST := array_transpose_rate array_out_mem_rate array_tile_sweep top_random_shipped \
+  top_perf top_perf_tiled top_dma_under_gemm top_dwconv array_small top_transpose model
+TESTS_ORDERED = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+
+test: $(addprefix test-run-,$(TESTS_ORDERED))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(TESTS)
 
 # ---------------------------------------------------------------------------
@@ -172,11 +178,12 @@ mutants:
 
 # Every simulated test runs under Verilator with coverage in its own build
 # folder; the report merges the data and judges lines and branches of rtl/.
-# Tests of the full-size array, alone or in the top, are left out: their
-# Verilator model is hundreds of megabytes of C++ that takes longer to compile
-# than the whole regression, and the reduced-size tests run the same lines.
+# Tests of the full-size array, alone or in the top or its job testbench, are
+# left out: their Verilator model is hundreds of megabytes of C++ that takes
+# longer to compile than the whole regression, and the reduced-size tests run
+# the same lines.
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_FULL_SIZE = $(foreach t,$(TESTS),$(if $(filter dv_array_tb dv_npu_top,$($t_TOP)),$(if \
+COVERAGE_FULL_SIZE = $(foreach t,$(TESTS),$(if $(filter dv_array_tb dv_npu_top dv_gate_job_tb,$($t_TOP)),$(if \
   $(filter ROWS=%,$($t_PARAMS)),,$t)))
 COVERAGE_TESTS = $(filter-out $(COVERAGE_FULL_SIZE),$(foreach t,$(TESTS),$(if $(filter cocotb sv,$($t_KIND)),$t)))
 

@@ -69,7 +69,16 @@ module dv_gate_axi_mem
     logic [AXI_ADDR_W-1:0] addr;
     int unsigned           beats;
     longint unsigned       ready;
+    logic [1:0]            resp;
   } burst_t;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] lo;
+    logic [AXI_ADDR_W-1:0] hi;
+    logic [1:0]            resp;
+    bit                    on_read;
+    bit                    on_write;
+  } error_region_t;
 
   logic [AXI_DATA_W-1:0] lines[longint unsigned];
   int unsigned violations;
@@ -82,6 +91,8 @@ module dv_gate_axi_mem
   int unsigned read_beat;
   int unsigned write_beat;
   int read_index;
+  int response_index;
+  logic [1:0] read_resp;
 
   // Timing, from the parameters unless a plusarg names another
   int unsigned read_latency = READ_LATENCY;
@@ -90,6 +101,27 @@ module dv_gate_axi_mem
   int unsigned other_stall_percent = STALL_PERCENT;
   int unsigned queue_depth = QUEUE_DEPTH;
   bit in_order = IN_ORDER;
+  int unsigned read_jitter = 0;
+  int unsigned write_jitter = 0;
+  int unsigned b_stall_percent = STALL_PERCENT;
+  bit b_in_order = 1'b1;
+  error_region_t errors[$];
+
+  // Bursts served, and those that passed an older ready burst or met an error
+  int unsigned read_bursts = 0;
+  int unsigned reads_passing = 0;
+  int unsigned write_bursts = 0;
+  int unsigned responses_passing = 0;
+  int unsigned error_beats = 0;
+  int unsigned error_responses = 0;
+
+  final begin
+    $display(
+        "axi memory: %0d read bursts (%0d out of order), %0d write bursts (%0d B out of order)",
+        read_bursts, reads_passing, write_bursts, responses_passing);
+    $display("axi memory: %0d read beats and %0d write responses answered with an error",
+             error_beats, error_responses);
+  end
 
   // First DMA read request and last DMA store response, -1 until seen
   longint first_read = -1;
@@ -103,11 +135,60 @@ module dv_gate_axi_mem
     if ($value$plusargs("other_stall=%d", value)) other_stall_percent = value;
     if ($value$plusargs("queue_depth=%d", value)) queue_depth = value;
     if ($value$plusargs("in_order=%d", value)) in_order = value != 0;
+    b_stall_percent = other_stall_percent;
+    if ($value$plusargs("read_jitter=%d", value)) read_jitter = value;
+    if ($value$plusargs("write_jitter=%d", value)) write_jitter = value;
+    if ($value$plusargs("b_stall=%d", value)) b_stall_percent = value;
+    if ($value$plusargs("b_in_order=%d", value)) b_in_order = value != 0;
     $display("axi memory: read latency %0d, write latency %0d, %0d bursts queued, %s", read_latency,
              write_latency, queue_depth, in_order ? "in order" : "ready bursts in any order");
     $display("axi memory: R stalls %0d%%, other stalls %0d%%", r_stall_percent,
              other_stall_percent);
+    if (read_jitter != 0 || write_jitter != 0 || b_stall_percent != other_stall_percent ||
+        !b_in_order) begin
+      $display("axi memory: read jitter %0d, write jitter %0d, B stalls %0d%%, B %s", read_jitter,
+               write_jitter, b_stall_percent, b_in_order ? "in order" : "ready IDs in any order");
+    end
+    load_errors();
   end
+
+  // Read error regions from +errors, one "lo hi resp on_read on_write" line each, in hex
+  function automatic void load_errors();
+    string path;
+    int handle;
+    error_region_t region;
+    if (!$value$plusargs("errors=%s", path)) return;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $fatal(1, "axi memory: cannot open %s", path);
+    end
+    while ($fscanf(
+        handle,
+        "%h %h %h %h %h\n",
+        region.lo,
+        region.hi,
+        region.resp,
+        region.on_read,
+        region.on_write
+    ) == 5) begin
+      errors.push_back(region);
+      $display("axi memory: bytes 0x%h to 0x%h answer %0d on%s%s", region.lo, region.hi - 1,
+               region.resp, region.on_read ? " reads" : "", region.on_write ? " writes" : "");
+    end
+    $fclose(handle);
+  endfunction
+
+  // Response of an access to bytes [lo, hi): the first region that it touches
+  function automatic logic [1:0] error_resp(logic [AXI_ADDR_W-1:0] lo, logic [AXI_ADDR_W-1:0] hi,
+                                            bit write);
+    foreach (errors[index]) begin
+      if ((write ? errors[index].on_write : errors[index].on_read) && lo < errors[index].hi &&
+          errors[index].lo < hi) begin
+        return errors[index].resp;
+      end
+    end
+    return dv_pkg::AXI_RESP_OKAY;
+  endfunction
 
   // Inputs as the next rising edge sees them
   logic [AXI_ID_W-1:0] awid_s, arid_s;
@@ -174,6 +255,35 @@ module dv_gate_axi_mem
     return ready.size() > 0 ? ready[$urandom_range(ready.size()-1)] : -1;
   endfunction
 
+  // Latency plus a random part of up to jitter cycles. The random number is
+  // drawn only with jitter, so that runs without it keep their stall pattern.
+  function automatic longint unsigned delay(int unsigned latency, int unsigned jitter);
+    return latency + (jitter != 0 ? $urandom_range(jitter) : 0);
+  endfunction
+
+  // Response of a whole burst, from the lines that it covers
+  function automatic logic [1:0] burst_resp(burst_t item, bit write);
+    logic [AXI_ADDR_W-1:0] first;
+    first = item.addr >> LINE_SHIFT << LINE_SHIFT;
+    return error_resp(first, first + (item.beats << LINE_SHIFT), write);
+  endfunction
+
+  // Pick the next write response, -1 if none is ready; the oldest of its ID first
+  function automatic int next_response();
+    bit blocked[int unsigned];
+    int ready  [$];
+    if (b_in_order) begin
+      return response_queue.size() > 0 && response_queue[0].ready <= cycle ? 0 : -1;
+    end
+    foreach (response_queue[index]) begin
+      if (!blocked.exists(response_queue[index].id) && response_queue[index].ready <= cycle) begin
+        ready.push_back(index);
+      end
+      blocked[response_queue[index].id] = 1'b1;
+    end
+    return ready.size() > 0 ? ready[$urandom_range(ready.size()-1)] : -1;
+  endfunction
+
   // Load a start image of "address data" lines
   function automatic void load(string path);
     int handle;
@@ -218,6 +328,7 @@ module dv_gate_axi_mem
     item.addr = addr;
     item.beats = int'(len) + 1;
     item.ready = cycle + latency;
+    item.resp = dv_pkg::AXI_RESP_OKAY;
     first = addr >> LINE_SHIFT << LINE_SHIFT;
     last = first + (item.beats << LINE_SHIFT) - 1;
     if ($isunknown({id, addr, len, size, burst, lock, cache, prot})) begin
@@ -285,9 +396,10 @@ module dv_gate_axi_mem
       read_queue.delete();
       write_queue.delete();
       response_queue.delete();
-      read_beat  = 0;
+      read_beat = 0;
       write_beat = 0;
       read_index = -1;
+      response_index = -1;
     end else begin
       cycle <= cycle + 1;
 
@@ -304,7 +416,8 @@ module dv_gate_axi_mem
                              arcache_s,
                              arprot_s,
                              READ_ID_LAST,
-                             read_latency
+                             delay(
+                                 read_latency, read_jitter)
                              ));
         if (first_read < 0 && arid_s < READ_ID_LAST) first_read = cycle;
       end
@@ -320,13 +433,19 @@ module dv_gate_axi_mem
         end
       end
       if (!(rvalid && rready_s !== 1'b1)) begin
-        if (read_index < 0) read_index = next_read();
+        if (read_index < 0) begin
+          read_index = next_read();
+          if (read_index > 0) reads_passing++;
+          if (read_index >= 0) read_bursts++;
+        end
         if (read_index >= 0 && !stall(r_stall_percent)) begin
           automatic longint unsigned line = (read_queue[read_index].addr >> LINE_SHIFT) + read_beat;
           rvalid <= 1'b1;
           rid <= read_queue[read_index].id;
-          rdata <= lines.exists(line) ? lines[line] : '0;
-          rresp <= dv_pkg::AXI_RESP_OKAY;
+          read_resp = error_resp(line << LINE_SHIFT, (line + 1) << LINE_SHIFT, 1'b0);
+          rdata <= lines.exists(line) && read_resp == dv_pkg::AXI_RESP_OKAY ? lines[line] : '0;
+          rresp <= read_resp;
+          if (read_resp != dv_pkg::AXI_RESP_OKAY) error_beats++;
           rlast <= read_beat + 1 == read_queue[read_index].beats;
         end else begin
           rvalid <= 1'b0;
@@ -348,12 +467,16 @@ module dv_gate_axi_mem
                               WRITE_ID_LAST,
                               write_latency
                               ));
+        write_queue[$].resp = burst_resp(write_queue[$], 1'b1);
       end
       awready <= write_queue.size() < queue_depth && !stall();
 
       // Take write beats for the oldest request
       if (wvalid_s === 1'b1 && wready) begin
-        store((write_queue[0].addr >> LINE_SHIFT) + write_beat, wdata_s, wstrb_s);
+        // Drop the beats of a burst that answers with an error
+        if (write_queue[0].resp == dv_pkg::AXI_RESP_OKAY) begin
+          store((write_queue[0].addr >> LINE_SHIFT) + write_beat, wdata_s, wstrb_s);
+        end
         write_beat++;
         if (wlast_s !== (write_beat == write_queue[0].beats)) begin
           violation($sformatf(
@@ -366,7 +489,7 @@ module dv_gate_axi_mem
         end
         if (write_beat == write_queue[0].beats) begin
           automatic burst_t done = write_queue.pop_front();
-          done.ready = cycle + write_latency;
+          done.ready = cycle + delay(write_latency, write_jitter);
           response_queue.push_back(done);
           write_beat = 0;
         end
@@ -376,13 +499,22 @@ module dv_gate_axi_mem
       // Send write responses
       if (bvalid && bready_s === 1'b1) begin
         if (bid <= WRITE_ID_LAST) last_store = cycle;
-        void'(response_queue.pop_front());
+        response_queue.delete(response_index);
+        response_index = -1;
       end
       if (!(bvalid && bready_s !== 1'b1)) begin
-        if (response_queue.size() > 0 && response_queue[0].ready <= cycle && !stall()) begin
+        if (response_index < 0) begin
+          response_index = next_response();
+          if (response_index > 0) responses_passing++;
+          if (response_index >= 0) begin
+            write_bursts++;
+            if (response_queue[response_index].resp != dv_pkg::AXI_RESP_OKAY) error_responses++;
+          end
+        end
+        if (response_index >= 0 && !stall(b_stall_percent)) begin
           bvalid <= 1'b1;
-          bid <= response_queue[0].id;
-          bresp <= dv_pkg::AXI_RESP_OKAY;
+          bid <= response_queue[response_index].id;
+          bresp <= response_queue[response_index].resp;
         end else begin
           bvalid <= 1'b0;
         end

@@ -223,13 +223,44 @@ module dv_gate_job_tb;
     end
   endtask
 
+  logic [REG_DATA_W-1:0] irq_seen;
+  int marks_file;
+
+  // Serve interrupts and poll until HEAD reaches the end of a job
+  task automatic wait_done(input longint unsigned expected_head, input longint unsigned max_cycles);
+    logic [REG_DATA_W-1:0] value, status, head;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      for (int wait_cycle = 0; wait_cycle < POLL_CYCLES && irq_s !== 1'b1; wait_cycle++) begin
+        @(posedge clk);
+      end
+      if (irq_s === 1'b1) begin
+        reg_read(REG_IRQ_STATUS, value);
+        irq_seen |= value;
+        if (value != 0) reg_write(REG_IRQ_STATUS, value);
+      end
+      reg_read(REG_STATUS, status);
+      reg_read(REG_HEAD, head);
+      if (head == expected_head && !(status & STATUS_JOB_ACTIVE)) break;
+      if (cycle - start > max_cycles) begin
+        $error("watchdog: no completion after %0d cycles (HEAD %0d, STATUS 0x%h)", max_cycles,
+               head, status);
+        break;
+      end
+    end
+
+    // Note the memory model's cycle of each completion with +marks
+    if (marks_file != 0) $fdisplay(marks_file, "J %0d %0d", expected_head, u_mem.cycle);
+  endtask
+
   // Run the job and dump the result
   initial begin
     string mem_path, regs_path, dump_path;
     int regs_file, dump_file;
-    string kind;
+    string kind, command, marks_path;
     logic [REG_ADDR_W-1:0] addr;
-    logic [REG_DATA_W-1:0] value, status, head, irq_seen;
+    logic [REG_DATA_W-1:0] value;
     logic [REG_ADDR_W-1:0] read_back[$];
     longint unsigned expected_head, max_cycles, start;
     int unsigned early_reset;
@@ -246,6 +277,18 @@ module dv_gate_job_tb;
     // Hold reset from the start with +early_reset=1, so that no checker bound
     // into the RTL sees a clock edge before the first reset
     if ($value$plusargs("early_reset=%d", early_reset) && early_reset != 0) rst_n = 1'b0;
+
+    // Build the stimulus files first with +prepare, and note completions with +marks
+    if ($value$plusargs("prepare=%s", command)) begin
+      $display("stimulus: %s", command);
+      if ($system(command) != 0) $fatal(1, "stimulus command failed: %s", command);
+    end
+    marks_file = 0;
+    if ($value$plusargs("marks=%s", marks_path)) begin
+      marks_file = $fopen(marks_path, "w");
+      if (marks_file == 0) $fatal(1, "cannot open %s", marks_path);
+    end
+    irq_seen = '0;
     u_mem.load(mem_path);
 
     // Reset with every input idle
@@ -270,6 +313,10 @@ module dv_gate_job_tb;
         read_back.push_back(addr);
       end else if (kind == "E") begin
         void'($fscanf(regs_file, "%h %h\n", expected_head, max_cycles));
+      end else if (kind == "D") begin
+        void'($fscanf(regs_file, "%h %h\n", expected_head, max_cycles));
+        wait_done(expected_head, max_cycles);
+        $display("HEAD %0d reached at cycle %0d", expected_head, cycle);
       end else begin
         $fatal(1, "unknown line kind %s in %s", kind, regs_path);
       end
@@ -277,27 +324,9 @@ module dv_gate_job_tb;
     $fclose(regs_file);
     $display("ring started at cycle %0d, waiting for HEAD %0d", cycle, expected_head);
 
-    // Serve interrupts and poll until HEAD reaches the end of the job
-    irq_seen = '0;
+    // Wait for the last job
     start = cycle;
-    forever begin
-      for (int wait_cycle = 0; wait_cycle < POLL_CYCLES && irq_s !== 1'b1; wait_cycle++) begin
-        @(posedge clk);
-      end
-      if (irq_s === 1'b1) begin
-        reg_read(REG_IRQ_STATUS, value);
-        irq_seen |= value;
-        if (value != 0) reg_write(REG_IRQ_STATUS, value);
-      end
-      reg_read(REG_STATUS, status);
-      reg_read(REG_HEAD, head);
-      if (head == expected_head && !(status & STATUS_JOB_ACTIVE)) break;
-      if (cycle - start > max_cycles) begin
-        $error("watchdog: no completion after %0d cycles (HEAD %0d, STATUS 0x%h)", max_cycles,
-               head, status);
-        break;
-      end
-    end
+    wait_done(expected_head, max_cycles);
     $display("job done at cycle %0d, %0d cycles after the ring started", cycle, cycle - start);
 
     // Dump registers, interrupts and memory
@@ -312,6 +341,15 @@ module dv_gate_job_tb;
     $fdisplay(dump_file, "END");
     $fclose(dump_file);
     $display("dump written to %s", dump_path);
+
+    if (marks_file != 0) $fclose(marks_file);
+
+    // Check the dump with +check
+    if ($value$plusargs("check=%s", command)) begin
+      $fflush();
+      $display("check: %s", command);
+      if ($system(command) != 0) $error("check failed: %s", command);
+    end
     $finish;
   end
 

@@ -6,15 +6,41 @@ import asyncio
 import logging
 import os
 import sys
+import warnings
+from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
 
+# The job sets reuse the cases of the top-level tests
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+
 from model import encode as enc
 from model import formats as fm
+from model.errors import ERR_DMA_RD_SLVERR, ERR_DMA_WR_DECERR, ERR_FORMAT, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
+from model.memory import RESP_DECERR, RESP_SLVERR
 from model.npu import Npu
 from tb.env import ERR_VALID, REGS, Env, TestFailure, dma_load, dma_store, wait
 from tb.operands import block_bytes, make_operand, result_values
+from test_top import record_addr
+from test_top_ext import (
+    GemmJob,
+    Stage,
+    VecJob,
+    check_gelu,
+    check_gemm_bound,
+    check_quant,
+    clean_job,
+    ConvCase,
+    garbage,
+    mx_operand,
+    operand,
+    read_fp32,
+    signallers,
+    special_fp32,
+    sr_job,
+)
+from test_top_training import TransposeCase, conv_to_memory
 
 RING_BASE = 0x0001_0000
 RING_ENTRIES = 64
@@ -90,15 +116,11 @@ class Place:
         return dma_store(spm_addr, dst, nbytes), dst
 
 
-class Job:
+class Chain:
     """Load by DMA, MXFP8 GEMM onto loaded partial sums, VEC bias and ReLU, QUANT to MXFP8, store."""
 
-    def __init__(self, seed, training, rows, cols, banks, bank_words):
-        self.spm_bytes = banks * bank_words * 32
-        self.model = Npu(training=bool(training), spm_bytes=self.spm_bytes, strict=True, rows=rows, cols=cols)
-        self.image = Image()
-        rng = np.random.default_rng(seed)
-        place = Place(self.image, self.model, rng, self.spm_bytes)
+    def __init__(self, image, model, rng, rows, cols, spm_bytes):
+        place = Place(image, model, rng, spm_bytes)
         m, n, k = rows, cols * 2, 64
         fmt = fm.FMT_E4M3
         self.shape = (m, n, k)
@@ -162,11 +184,40 @@ class Job:
             store, self.stores[name] = place.store(addr, nbytes)
             body.append(store)
         self.out_pitch = out_pitch
-        self.descriptors = len(body) + 2
+        self.body = body
+
+    def check(self, dump):
+        """The stored results are not trivially the inputs or zero."""
+        m, n, _ = self.shape
+        pitch = self.out_pitch
+        gemm = result_values(dump.mem.read(self.stores["GEMM"], pitch * m), m, n, pitch)
+        vec = result_values(dump.mem.read(self.stores["VEC"], pitch * m), m, n, pitch)
+        if not np.any(gemm != self.partial):
+            raise TestFailure("the GEMM left the partial sums unchanged")
+        if not (np.all(vec >= 0) and np.any(vec > 0)):
+            raise TestFailure("the ReLU output is not a nonnegative, nonzero tensor")
+        return "GEMM changed the partial sums, ReLU output nonnegative"
+
+
+class Job:
+    """The chain job alone, in a ring of its own."""
+
+    def __init__(self, seed, training, rows, cols, banks, bank_words):
+        self.spm_bytes = banks * bank_words * 32
+        self.model = Npu(training=bool(training), spm_bytes=self.spm_bytes, strict=True, rows=rows, cols=cols)
+        self.image = Image()
+        rng = np.random.default_rng(seed)
+        chain = Chain(self.image, self.model, rng, rows, cols, self.spm_bytes)
+        self.chain = chain
+        self.shape = chain.shape
+        self.stores = chain.stores
+        self.partial = chain.partial
+        self.out_pitch = chain.out_pitch
+        self.descriptors = len(chain.body) + 2
 
         # Put the ring in memory and run the model
         self.ring = enc.Ring(RING_BASE, RING_ENTRIES)
-        self.ring.add_job(1, body, RECORD, irq=1)
+        self.ring.add_job(1, chain.body, RECORD, irq=1)
         self.ring.write_to(self.image)
         self.model.load_ring(self.ring)
         self.results = self.model.run()
@@ -192,11 +243,15 @@ def job_from_env(seed):
     return Job(seed, get("TRAINING", 1), get("ROWS", 4), get("COLS", 2), get("BANKS", 4), get("BANK_WORDS", 256))
 
 
+def write_image(image, path):
+    with open(path, "w") as handle:
+        for line, data in sorted(image.lines.items()):
+            handle.write(f"{line * LINE_BYTES:016x} {int.from_bytes(data, 'little'):0128x}\n")
+
+
 def prepare(job, out):
     """Write the start image, the register program and the registers to read back."""
-    with open(out / "mem.hex", "w") as handle:
-        for line, data in sorted(job.image.lines.items()):
-            handle.write(f"{line * LINE_BYTES:016x} {int.from_bytes(data, 'little'):0128x}\n")
+    write_image(job.image, out / "mem.hex")
     with open(out / "regs.txt", "w") as handle:
         for offset, value in job.program():
             handle.write(f"W {offset:03x} {value:08x}\n")
@@ -341,18 +396,438 @@ def check(job, out):
     log.info("GEMM, VEC and QUANT results, the record and the registers match the model, %s cycles", dump.cycles)
 
 
+# Job sets: many jobs in one ring, for one netlist run each
+
+
+class Bench:
+    """The memory image, its error regions and the build's sizes, where the top-level cases expect a running testbench."""
+
+    def __init__(self, image, training, rows, cols, banks, bank_words):
+        self.image = image
+        self.training = training
+        self.rows = rows
+        self.cols = cols
+        self.banks = banks
+        self.bank_words = bank_words
+        self.spm_bytes = banks * bank_words * 32
+        self.errors = []
+
+    def load(self, model, addr, data):
+        self.image.write(addr, data)
+        model.mem.write(addr, bytes(data))
+
+    def add_error(self, model, lo, hi, resp, on_read=True, on_write=True):
+        self.errors.append((lo, hi, resp, on_read, on_write))
+        model.mem.add_error(lo, hi, resp, on_read, on_write)
+
+
+@dataclass
+class Case:
+    """One job of a set: its descriptors, the outcome it must have in the model and an independent check."""
+
+    name: str
+    label: str
+    body: list
+    seed: int = 0
+    status: int = STATUS_OK
+    error: int = 0
+    check: object = None
+    job_id: int = 0
+    record: int = 0
+
+
+def mx_pair(rng, fmt_a, fmt_b, m, n, k):
+    """A and B operands with random codes, NaN and Inf among them, past K."""
+    a_codes, a_scales = mx_operand(rng, fmt_a, m, k)
+    b_codes, b_scales = mx_operand(rng, fmt_b, n, k)
+    return operand(rng, fmt_a, a_codes, a_scales, k), operand(rng, fmt_b, b_codes, b_scales, k)
+
+
+def gemm_case(bench, model, rng, number, name, fmt_a, fmt_b, m, n, k):
+    label = f"GEMM {fm.FORMAT_NAMES[fmt_a]} x {fm.FORMAT_NAMES[fmt_b]} M={m} N={n} K={k}"
+    job = GemmJob(bench, model, rng, number, label, *mx_pair(rng, fmt_a, fmt_b, m, n, k))
+    label += f" panel {1 + number % 3}"
+    return Case(name, label, job.body, check=lambda dump: "%d outputs within the bound" % job.check(dump)[0])
+
+
+def transpose_case(bench, model, rng, number):
+    """BF16 with A stored transposed, over all of K, as a K split with acc=load, and to system memory."""
+    case = TransposeCase(bench, model, rng, number, m=6, n=5, k=40, trans_a=1, trans_b=0, split=16)
+
+    def check(dump):
+        read = lambda addr: read_fp32(dump, addr, case.m, case.n, case.out_pitch)
+        a, b = case.a.part(0, case.k), case.b.part(0, case.k)
+        checked = check_gemm_bound("full K", 6, 6, read(case.full_at), a, b)
+        checked += check_gemm_bound("out=mem", 6, 6, read(case.mem_at), a, b)
+        part = read(case.part_at)
+        checked += check_gemm_bound("first part", 6, 6, part, case.a.part(0, case.split), case.b.part(0, case.split))
+        checked += check_gemm_bound("second part", 6, 6, read(case.split_at), case.a.part(case.split, case.k),
+                                    case.b.part(case.split, case.k), init=part)
+        if not np.array_equal(read(case.full_at).view(np.uint32), read(case.mem_at).view(np.uint32)):
+            raise TestFailure("the out=mem result differs from the scratchpad result")
+        return f"{checked} outputs within the bound"
+
+    return Case("bf16_transposed", case.label + ", acc=load on the second part, out=mem", case.body, check=check)
+
+
+def conv_case(bench, model, rng, number, name, to_memory, **spec):
+    case = ConvCase(bench, model, rng, number, **spec)
+    if to_memory:
+        conv_to_memory(case)
+    place = "system memory (out_kind 1)" if to_memory else "the scratchpad"
+    return Case(name, f"{case.label()} to {place}", case.body,
+                check=lambda dump: f"{case.check(dump)} outputs within the onnxruntime bound")
+
+
+def vec_case(bench, model, rng, number):
+    rows, cols = 4, 20
+    src = special_fp32(rng, (rows, cols))
+    res = (rng.standard_normal((rows, cols)) * 2).astype(np.float32)
+    scale = (rng.standard_normal(cols) + 1).astype(np.float32)
+    bias = rng.standard_normal(cols).astype(np.float32)
+    ops = [enc.VEC_GELU, enc.VEC_SCALE | enc.VEC_BIAS | enc.VEC_RESIDUAL | enc.VEC_GELU]
+    job = VecJob(bench, model, rng, number, src, scale, bias, res, ops, enc.FLAGS_STICKY)
+
+    def check(dump):
+        checked, error = check_gelu(job, dump, 0)
+        return f"{checked} GELU outputs within 2^-12 of the erf form (largest error {error:.1e})"
+
+    return Case("vec_gelu", f"VEC GELU, and scale, bias, residual and GELU, {rows}x{cols} with NaN, Inf and subnormal inputs",
+                job.body, check=check)
+
+
+def quant_case(bench, model, rng, number):
+    source = (rng.standard_normal((20, 40)) * 3).astype(np.float32)
+    source[16:] *= np.float32(1e-40)
+    spec = ((fm.FMT_E4M3, enc.AXIS_ROW), (fm.FMT_E2M1, enc.AXIS_COL), (fm.FMT_MXINT8, enc.AXIS_COL))
+    body, plans = sr_job(bench, model, rng, number, source, spec)
+
+    def check(dump):
+        elements = sum(check_quant(plan.read(dump), source, plan.axis, True) for plan in plans)
+        return f"{elements} elements are neighbours of their values"
+
+    return Case("quant_sr", "QUANT 20x40 with stochastic rounding: E4M3 row axis, E2M1 and MXINT8 column axis", body,
+                seed=0x1234ABCD, check=check)
+
+
+def dma_case(bench, model, rng, number):
+    """3D and 1D loads from unaligned addresses, and stores to unaligned addresses, checked against the strides."""
+    stage = Stage(bench, model, rng, SOURCE + number * 0x100000, dest_base=DEST + number * 0x10000)
+    source = bytes(garbage(rng, 1200))
+    src = stage.mem.take(len(source) + 64, 64) + 13
+    bench.load(model, src, source)
+    line = bytes(garbage(rng, 301))
+    line_src = stage.mem.take(len(line) + 64, 64) + 51
+    bench.load(model, line_src, line)
+    shape = dict(rows=3, planes=2)
+    cube = dict(nbytes=45, mem_row=77, mem_plane=400, spm_row=50, spm_plane=160)
+    spm_cube, spm_line = 0x105, 0x403
+    out_row, out_plane = 61, 250
+    cube_dst = stage.dest.take(1024, 64) + 7
+    line_dst = stage.dest.take(512, 64) + 37
+    body = [
+        dma_load(src, spm_cube, cube["nbytes"], mem_row=cube["mem_row"], mem_plane=cube["mem_plane"], spm_row=cube["spm_row"],
+                 spm_plane=cube["spm_plane"], sem=1, **shape),
+        dma_load(line_src, spm_line, len(line), sem=1),
+        wait(enc.QUEUE_DMA, 1, 2),
+        dma_store(spm_cube, cube_dst, cube["nbytes"], mem_row=out_row, mem_plane=out_plane, spm_row=cube["spm_row"],
+                  spm_plane=cube["spm_plane"], **shape),
+        dma_store(spm_line, line_dst, len(line)),
+    ]
+
+    def check(dump):
+        moved = 0
+        for plane in range(shape["planes"]):
+            for row in range(shape["rows"]):
+                want = source[plane * cube["mem_plane"] + row * cube["mem_row"]:][: cube["nbytes"]]
+                seen = dump.mem.read(cube_dst + plane * out_plane + row * out_row, cube["nbytes"])
+                if seen != want:
+                    raise TestFailure(f"plane {plane} row {row} of the 3D copy differs from its source")
+                moved += len(want)
+        if dump.mem.read(line_dst, len(line)) != line:
+            raise TestFailure("the 1D copy differs from its source")
+        return f"{moved + len(line)} bytes equal their sources by the strides"
+
+    return Case("dma_unaligned", "DMA 3D load 45 bytes x 3 rows x 2 planes and 301-byte load from unaligned addresses, "
+                "stores to unaligned addresses", body, check=check)
+
+
+def semaphore_case(bench, model, rng, number, count=12):
+    stage = Stage(bench, model, rng, SOURCE + number * 0x100000, spm_limit=0x4000, dest_base=DEST + number * 0x10000)
+    body = signallers(bench, model, rng, stage, count, sem=6)
+    first_out = stage.spm.next - 32 * count
+    store, _ = stage.store(first_out, 32 * count)
+    body = stage.loads[:2] + body + [wait(enc.QUEUE_DMA, 6, count), store]
+    return Case("semaphores", f"{count} increments of one semaphore from the DMA, array and VQ queues, one WAIT for all", body)
+
+
+def error_cases(bench, model, rng):
+    """An illegal descriptor and a DMA read that meets SLVERR, each followed by a clean job."""
+    cases = []
+    illegal = enc.Gemm(fmt_a=2, fmt_b=2, trans_a=1, m=4, n=4, k=40, a_addr=0, b_addr=0x1000, out_addr=0x2000, a_pitch=32,
+                       b_pitch=32, out_pitch=32, a_scale_addr=0x3000, b_scale_addr=0x3100, a_scale_pitch=1, b_scale_pitch=1)
+    body = clean_job(bench, model, rng, 1)
+    cases.append(Case("illegal", "GEMM E4M3 with A transposed (ERR_FORMAT) between a load and a store", body[:1] + [illegal] + body[1:],
+                      status=STATUS_ABORTED, error=ERR_FORMAT))
+    cases.append(Case("after_illegal", "clean load and store after the illegal descriptor", clean_job(bench, model, rng, 2)))
+    body = clean_job(bench, model, rng, 3)
+    fault = (body[0].mem_addr // 64 + 1) * 64
+    bench.add_error(model, fault, fault + 64, RESP_SLVERR, on_write=False)
+    cases.append(Case("read_slverr", f"load whose second line (0x{fault:x}) answers SLVERR", body, status=STATUS_ABORTED,
+                      error=ERR_DMA_RD_SLVERR))
+    cases.append(Case("after_slverr", "clean load and store after the SLVERR", clean_job(bench, model, rng, 4)))
+
+    # Fail the second line of a store with DECERR
+    body = clean_job(bench, model, rng, 5)
+    fault = (body[-1].mem_addr // 64 + 1) * 64
+    bench.add_error(model, fault, fault + 64, RESP_DECERR, on_read=False)
+    cases.append(Case("write_decerr", f"store whose second line (0x{fault:x}) answers DECERR", body, status=STATUS_ABORTED,
+                      error=ERR_DMA_WR_DECERR))
+    cases.append(Case("after_decerr", "clean load and store after the DECERR", clean_job(bench, model, rng, 6)))
+    return cases
+
+
+def conv_store_error(bench, model, rng, number):
+    """A CONV to system memory whose result rows past the middle answer SLVERR, and a clean job behind it."""
+    case = conv_to_memory(ConvCase(bench, model, rng, number, fmt_a=fm.FMT_E4M3, fmt_b=fm.FMT_E2M1, c_in=20, c_out=5, size=(7, 9),
+                                   kernel=3, stride=2, pad=1, out_size=(4, 5)))
+    middle = case.result_addr + (case.pixels // 2 + 1) * case.out_pitch
+    middle -= middle % 64
+    bench.add_error(model, middle, middle + 64, RESP_SLVERR, on_read=False)
+    return [
+        Case("conv_out_slverr", f"{case.label()} to system memory, result line 0x{middle:x} answers SLVERR", case.body,
+             status=STATUS_ABORTED, error=ERR_OUT_WR_SLVERR),
+        Case("after_conv_slverr", "clean load and store after the result store error", clean_job(bench, model, rng, 7)),
+    ]
+
+
+def compute_set(bench, model, rng):
+    cases = [
+        gemm_case(bench, model, rng, 1, "gemm_mxint8", fm.FMT_MXINT8, fm.FMT_MXINT8, 5, 3, 64),
+        gemm_case(bench, model, rng, 2, "gemm_mxfp8", fm.FMT_E4M3, fm.FMT_E5M2, 6, 4, 96),
+        gemm_case(bench, model, rng, 3, "gemm_mxfp4", fm.FMT_E2M1, fm.FMT_E2M1, 4, 5, 80),
+        transpose_case(bench, model, rng, 4),
+        conv_case(bench, model, rng, 5, "conv_out_mem", True, fmt_a=fm.FMT_E4M3, fmt_b=fm.FMT_E4M3, c_in=20, c_out=5, size=(5, 6),
+                  kernel=3, stride=2, pad=1, out_size=(3, 3)),
+        conv_case(bench, model, rng, 6, "dwconv_acc", False, fmt_a=fm.FMT_MXINT8, fmt_b=fm.FMT_MXINT8, c_in=13, c_out=13,
+                  size=(6, 6), kernel=3, stride=1, pad=1, out_size=(6, 6), depthwise=True, acc=True),
+    ]
+    return cases + conv_store_error(bench, model, rng, 7)
+
+
+def flow_set(bench, model, rng, base=0):
+    chain = Chain(bench.image, model, rng, bench.rows, bench.cols, bench.spm_bytes)
+    m, n, k = chain.shape
+    cases = [Case("chain", f"DMA loads, GEMM E4M3 M={m} N={n} K={k} acc=load, VEC bias and ReLU, QUANT, stores, "
+                  "semaphores across the three queues", chain.body, check=chain.check)]
+    cases += [vec_case(bench, model, rng, base + 2), quant_case(bench, model, rng, base + 3), dma_case(bench, model, rng, base + 4),
+              semaphore_case(bench, model, rng, base + 5)]
+    return cases + error_cases(bench, model, rng)
+
+
+def all_set(bench, model, rng):
+    return compute_set(bench, model, rng) + flow_set(bench, model, rng, base=10)
+
+
+JOB_SETS = {"compute": compute_set, "flow": flow_set, "all": all_set}
+SET_MAX_CYCLES = 400_000
+EXTRA_REGS = ("CONTROL", "TAIL", "DESC_RETIRED")
+
+
+class JobSet:
+    """Every job of a set in one ring, run on the model."""
+
+    def __init__(self, name, seed, training, rows, cols, banks, bank_words):
+        self.name = name
+        self.image = Image()
+        self.bench = Bench(self.image, training, rows, cols, banks, bank_words)
+        self.model = Npu(training=bool(training), spm_bytes=self.bench.spm_bytes, strict=True, rows=rows, cols=cols)
+        rng = np.random.default_rng(seed)
+        self.cases = JOB_SETS[name](self.bench, self.model, rng)
+        self.ring = enc.Ring(RING_BASE, 256)
+        for number, case in enumerate(self.cases):
+            case.job_id = 10 + number
+            case.record = record_addr(case.job_id)
+            self.ring.add_job(case.job_id, case.body, case.record, seed=case.seed, irq=int(number == len(self.cases) - 1))
+        self.ring.write_to(self.image)
+        self.model.load_ring(self.ring)
+        self.results = self.model.run()
+        self.descriptors = self.ring.tail
+
+    def program(self):
+        return Job.program(self)
+
+
+def job_set_from_env(name, seed):
+    get = lambda key, default: int(os.environ.get(f"NPU_{key}", default))
+    return JobSet(name, seed, get("TRAINING", 1), get("ROWS", 4), get("COLS", 2), get("BANKS", 4), get("BANK_WORDS", 256))
+
+
+def prepare_set(job, out):
+    """Write the start image, the error regions, the register program and the registers to read back."""
+    write_image(job.image, out / "mem.hex")
+    with open(out / "errors.txt", "w") as handle:
+        for lo, hi, resp, on_read, on_write in job.bench.errors:
+            handle.write(f"{lo:x} {hi:x} {resp:x} {int(on_read):x} {int(on_write):x}\n")
+    with open(out / "regs.txt", "w") as handle:
+        for offset, value in job.program():
+            handle.write(f"W {offset:03x} {value:08x}\n")
+        for name in DUMPED_REGS + EXTRA_REGS:
+            handle.write(f"R {REGS[name]:03x}\n")
+        handle.write(f"E {job.model.head:x} {SET_MAX_CYCLES:x}\n")
+    log.info("set %s: %d jobs, %d descriptors, %d memory lines, %d error regions", job.name, len(job.cases), job.descriptors,
+             len(job.image.lines), len(job.bench.errors))
+    for case in job.cases:
+        log.info("job %d %s: %s", case.job_id, case.name, case.label)
+
+
+def written_ranges(case):
+    """System bytes a job's descriptors write: its record, its stores and its results to memory."""
+    ranges = [(case.record, case.record + 64)]
+    for desc in case.body:
+        if isinstance(desc, enc.DmaStore):
+            extent = (desc.planes - 1) * desc.mem_plane_stride + (desc.rows - 1) * desc.mem_row_stride + desc.bytes
+            ranges.append((desc.mem_addr, desc.mem_addr + extent))
+        elif isinstance(desc, enc.Gemm) and desc.out_kind:
+            ranges.append((desc.out_mem_addr, desc.out_mem_addr + desc.m * desc.out_pitch))
+        elif isinstance(desc, (enc.Conv, enc.DwConv)) and desc.out_kind:
+            ranges.append((desc.out_mem_addr, desc.out_mem_addr + desc.out_h * desc.out_w * desc.out_pitch))
+    return ranges
+
+
+def memory_mismatches(dump, model, skip):
+    """(address, expected, seen) of every defined byte that differs, and the number of bytes compared."""
+    pages = {addr for addr, _, _ in model.mem.ranges()} | dump.mem.segs
+    found = []
+    compared = 0
+    for page in sorted(pages):
+        expected = np.frombuffer(model.mem.read(page, PAGE_BYTES), dtype=np.uint8)
+        defined = model.mem.defined_mask(page, PAGE_BYTES)
+        for lo, hi in skip:
+            if lo < page + PAGE_BYTES and page < hi:
+                defined[max(lo, page) - page : min(hi, page + PAGE_BYTES) - page] = False
+        seen = np.frombuffer(dump.mem.read(page, PAGE_BYTES), dtype=np.uint8)
+        unknown = np.frombuffer(dump.mem.read(page, PAGE_BYTES, unknown=True), dtype=np.uint8) != 0
+        compared += int(defined.sum())
+        for offset in np.nonzero(defined & ((expected != seen) | unknown))[0]:
+            found.append((page + int(offset), int(expected[offset]), "X" if unknown[offset] else f"0x{seen[offset]:02x}"))
+    return found, compared
+
+
+def check_set(job, out, known):
+    """Compare the dump with the model job by job: records, written bytes and the independent checks, then registers."""
+    dump = Dump(out / "dump.txt")
+    failures = {}
+    fail = lambda key, text: failures.setdefault(key, []).append(text)
+    if dump.violations:
+        fail("axi", "AXI rule broken: " + "; ".join(dump.violations[:8]))
+    missing = [name for name in DUMPED_REGS + EXTRA_REGS if name not in dump.registers]
+    if missing:
+        raise TestFailure(f"registers missing from the dump: {', '.join(missing)}")
+
+    # Check the model gives every job the outcome it was built for
+    for case, result in zip(job.cases, job.results):
+        if (result.status, result.error) != (case.status, case.error):
+            fail(case.name, f"the model finished it with status {result.status} error 0x{result.error:02x}, "
+                 f"expected {case.status} 0x{case.error:02x}")
+
+    # Compare each record
+    for case, result in zip(job.cases, job.results):
+        data = dump.mem.read(result.record_addr, 64)
+        if dump.mem.read(result.record_addr, 64, unknown=True).count(0) != 64:
+            fail(case.name, "record holds unknown bytes")
+        elif not result.record_matches(data):
+            values = [int.from_bytes(data[4 * n : 4 * n + 4], "little") for n in range(6)]
+            allowed = [(o.status, o.error, o.index, hex(o.fault_addr)) for o in result.outcomes()]
+            fail(case.name, f"record {[hex(v) for v in values]} is none of {allowed}")
+
+    # Compare every defined byte, each difference charged to the job that writes it
+    records = [(result.record_addr, result.record_addr + 64) for result in job.results if result.record_written]
+    found, compared = memory_mismatches(dump, job.model, records)
+    owners = [(case.name, written_ranges(case)) for case in job.cases]
+    for addr, expected, seen in found:
+        owner = next((name for name, ranges in owners if any(lo <= addr < hi for lo, hi in ranges)), "memory")
+        if len(failures.get(owner, [])) < 4:
+            fail(owner, f"byte 0x{addr:x}: expected 0x{expected:02x} seen {seen}")
+    log.info("memory: %d defined bytes compared, %d differ", compared, len(found))
+
+    # Run the independent checks of each job
+    notes = {}
+    for case in job.cases:
+        if case.check is None or case.name in failures:
+            continue
+        try:
+            notes[case.name] = case.check(dump)
+        except TestFailure as failure:
+            fail(case.name, f"independent check: {failure}")
+
+    # Compare the registers
+    try:
+        asyncio.run(dump.compare_registers(job.model, job.results))
+    except TestFailure as failure:
+        fail("registers", str(failure))
+    expected = job.model.registers()
+    for name in EXTRA_REGS:
+        if name in expected and dump.registers[name] != expected[name]:
+            fail("registers", f"{name} 0x{dump.registers[name]:x} expected 0x{expected[name]:x}")
+
+    # Report each job, then the verdict
+    for case, result in zip(job.cases, job.results):
+        outcome = "OK" if result.status == STATUS_OK else f"aborted with 0x{result.error:02x}"
+        if case.name in failures:
+            log.info("FAIL job %d %s: %s", case.job_id, case.name, "; ".join(failures[case.name]))
+        else:
+            log.info("PASS job %d %s (%s): %s%s", case.job_id, case.name, outcome, case.label,
+                     f"; {notes[case.name]}" if case.name in notes else "")
+    for key in ("memory", "registers", "axi"):
+        if key in failures:
+            log.info("FAIL %s: %s", key, "; ".join(failures[key]))
+    log.info("set %s: %d jobs, %s cycles from the ring start to the last completion", job.name, len(job.cases), dump.cycles)
+    unexpected = []
+    for key in failures:
+        listed = known.get(f"gate_{job.name}_{key}")
+        if listed:
+            log.info("KNOWN gate_%s_%s: %s", job.name, key, listed)
+        else:
+            unexpected.append(key)
+    for key in sorted(known):
+        if key.startswith(f"gate_{job.name}_") and key[len(f"gate_{job.name}_"):] not in failures:
+            log.info("gate %s passes but is listed as a known issue", key)
+    if unexpected:
+        raise TestFailure(f"{len(unexpected)} of {len(job.cases)} jobs or checks failed: {', '.join(unexpected)}")
+
+
+def read_known(path):
+    """Known failures of the job sets, gate_<set>_<job> and a reason on each line of the list."""
+    known = {}
+    if path and Path(path).exists():
+        for text in Path(path).read_text().splitlines():
+            parts = text.split(None, 1)
+            if len(parts) == 2 and parts[0].startswith("gate_"):
+                known[parts[0]] = parts[1]
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("step", choices=("prepare", "check"))
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--set", choices=sorted(JOB_SETS), help="run a set of jobs in one ring instead of the chain job")
+    parser.add_argument("--known", default="", help="known-issues list")
     args = parser.parse_args()
     logging.basicConfig(level=logging.INFO, format="%(name)s: %(message)s")
+    # Keep NaN and Inf casts of the model and the checks out of the log
+    warnings.filterwarnings("ignore", category=RuntimeWarning)
     args.out.mkdir(parents=True, exist_ok=True)
-    log.info("%s: building the job and running the model, seed %d", args.step, args.seed)
-    job = job_from_env(args.seed)
+    log.info("%s: building the %s and running the model, seed %d", args.step, f"set {args.set}" if args.set else "job", args.seed)
+    job = job_set_from_env(args.set, args.seed) if args.set else job_from_env(args.seed)
     try:
-        if args.step == "prepare":
+        if args.set and args.step == "prepare":
+            prepare_set(job, args.out)
+        elif args.set:
+            check_set(job, args.out, read_known(args.known))
+        elif args.step == "prepare":
             prepare(job, args.out)
         else:
             check(job, args.out)

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Target-4 jobs for the SV testbench: stimulus files and the check against the model"""
+"""Shipped-size rate tests in the SV testbench: stimulus files, and the check against the model and the targets"""
 
 import argparse
 import asyncio
+import dataclasses
 import logging
+import random
 import re
 import sys
 import time
@@ -18,19 +20,27 @@ from tb.env import ERR_VALID, IRQ_ALL, REGS, TestFailure
 from tb.operands import check_bound, make_operand, result_values
 from gate_job import DUMPED_REGS, LINE_BYTES, Dump, Image
 from test_top import DEST, RING_BASE, SOURCE, record_addr, target4_job
-from test_top_perf import TILE, tiled_job
+from test_top_perf import DMA_READ_IDS, TILE, UNDER_GEMM_PIECE_BYTES, UNDER_GEMM_PIECES, tiled_job, under_gemm_job
 
 SIZE = 256
 DEPTH = 1024
 FMT_E4M3 = 2
+BEAT_BYTES = 64
+
+# Targets: array busy over the measured window, DMA R beats per cycle
 TARGET = 0.90
+LOAD_RATE = 0.9
 MAX_CYCLES = 400_000
+LONGEST_IDLE = 8
+BOUND_ROWS = 32
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "dv_pkg.sv"
 
+log = logging.getLogger("perf_job")
 
-def shipped_size():
-    """Array and scratchpad size of the inference build, from the package."""
+
+def shipped_size(seed):
+    """Array and scratchpad size of the inference build, from the package, and the seeded random source."""
     text = PACKAGE.read_text()
     value = {}
     for name in ("ROWS", "COLS", "BANKS", "BANK_WORDS"):
@@ -38,47 +48,64 @@ def shipped_size():
         if found is None:
             raise TestFailure(f"{name} not found in {PACKAGE}")
         value[name] = int(found.group(1))
-    return SimpleNamespace(training=0, rows=value["ROWS"], cols=value["COLS"], spm_bytes=value["BANKS"] * value["BANK_WORDS"] * 32)
+    return SimpleNamespace(training=0, rows=value["ROWS"], cols=value["COLS"], spm_bytes=value["BANKS"] * value["BANK_WORDS"] * 32,
+                           rng=random.Random(seed))
 
-log = logging.getLogger("perf_job")
+
+def expect(condition, text):
+    if not condition:
+        raise TestFailure(text)
 
 
 class Job:
-    """One target-4 job, built by the layout code of the cocotb rate tests."""
+    """One rate test's ring, laid out by the code of the cocotb rate tests, and its model run."""
 
     def __init__(self, kind, seed):
-        env = shipped_size()
+        env = shipped_size(seed)
         self.kind = kind
+        self.rows, self.cols = env.rows, env.cols
         self.model = Npu(training=bool(env.training), spm_bytes=env.spm_bytes, strict=True, rows=env.rows, cols=env.cols)
         self.image = Image()
+        self.panels = None
 
-        # Operands from the same generator calls as the cocotb tests
+        def load(addr, data):
+            self.image.write(addr, data)
+            self.model.mem.write(addr, bytes(data))
+
+        # Operands and ring from the same generator calls as the cocotb tests
         nrng = np.random.default_rng(seed)
-        self.a = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
-        self.b = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
-        for offset, data in ((0, self.a.element_bytes()), (0x100000, self.a.scale_bytes()),
-                             (0x200000, self.b.element_bytes()), (0x300000, self.b.scale_bytes())):
-            self.image.write(SOURCE + offset, data)
-            self.model.mem.write(SOURCE + offset, bytes(data))
-
-        # Lay out the job and run the model
-        if kind == "tiled":
-            body, _ = tiled_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
-            self.ring = enc.Ring(RING_BASE, 256)
+        if kind == "under_gemm":
+            self.ring, self.ends, self.a, self.b, self.size = under_gemm_job(env, nrng, load)
         else:
-            body = target4_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
-            self.ring = enc.Ring(RING_BASE, 512)
-        self.descriptors = len(body) + 2
-        self.ring.add_job(1, body, record_addr(1), irq=1)
+            self.size = SIZE
+            self.a = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
+            self.b = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
+            for offset, data in ((0, self.a.element_bytes()), (0x100000, self.a.scale_bytes()),
+                                 (0x200000, self.b.element_bytes()), (0x300000, self.b.scale_bytes())):
+                load(SOURCE + offset, data)
+            if kind == "tiled":
+                body, self.panels = tiled_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
+                self.ring = enc.Ring(RING_BASE, 256)
+            else:
+                body = target4_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
+                self.ring = enc.Ring(RING_BASE, 512)
+            self.ring.add_job(1, body, record_addr(1), irq=1)
+            self.ends = [self.ring.tail]
+        self.descriptors = self.ring.tail - self.ring.head
         self.ring.write_to(self.image)
-        self.model.load_ring(self.ring)
+
+        # Run the model job by job, as the testbench posts them
         started = time.monotonic()
-        self.results = self.model.run()
-        log.info("model ran the job in %.0f s", time.monotonic() - started)
+        self.model.load_ring(self.ring)
+        self.results = []
+        for end in self.ends:
+            self.model.tail = end % self.ring.entries
+            self.results += self.model.run()
+        log.info("model ran %d jobs in %.0f s", len(self.results), time.monotonic() - started)
         self.ideal = SIZE * SIZE * DEPTH // (env.rows * env.cols * 16)
 
     def program(self):
-        """Register writes that start the ring, as (offset, value)."""
+        """Register writes that start the ring with nothing posted, as (offset, value)."""
         ring = self.ring
         return [
             (REGS["RING_BASE_LO"], ring.base & 0xFFFFFFFF),
@@ -89,66 +116,204 @@ class Job:
             (REGS["IRQ_ENABLE"], IRQ_ALL),
             (REGS["WATCHDOG"], 0),
             (REGS["CONTROL"], 1),
-            (REGS["TAIL"], ring.tail % ring.entries),
         ]
 
 
 def prepare(job, out):
     """Write the start image, the register program and the registers to read back."""
+    for stale in ("dump.txt", "activity.txt", "marks.txt"):
+        (out / stale).unlink(missing_ok=True)
     with open(out / "mem.hex", "w") as handle:
         for line, data in sorted(job.image.lines.items()):
             handle.write(f"{line * LINE_BYTES:016x} {int.from_bytes(data, 'little'):0128x}\n")
+
+    # Post the jobs one at a time and wait for each, the last after the program
+    entries = job.ring.entries
     with open(out / "regs.txt", "w") as handle:
         for offset, value in job.program():
             handle.write(f"W {offset:03x} {value:08x}\n")
+        for end in job.ends[:-1]:
+            handle.write(f"W {REGS['TAIL']:03x} {end % entries:08x}\n")
+            handle.write(f"D {end % entries:x} {MAX_CYCLES:x}\n")
+        handle.write(f"W {REGS['TAIL']:03x} {job.ends[-1] % entries:08x}\n")
         for name in DUMPED_REGS:
             handle.write(f"R {REGS[name]:03x}\n")
         handle.write(f"E {job.model.head:x} {MAX_CYCLES:x}\n")
-    log.info("%d memory lines, job of %d descriptors, MXFP8 GEMM M=N=%d K=%d", len(job.image.lines), job.descriptors, SIZE, DEPTH)
+    log.info("%d memory lines, %d jobs of %d descriptors in all, MXFP8 GEMM M=N=%d K=%d", len(job.image.lines), len(job.ends),
+             job.descriptors, job.size, DEPTH)
 
 
-def check(job, out):
-    """Compare the dump with the model, then measure utilization over the AXI window."""
-    dump = Dump(out / "dump.txt")
+class Activity:
+    """The probe's events: K-steps, DMA read requests and R beats, R waits and DMA scratchpad write waits."""
+
+    def __init__(self, path):
+        self.steps, self.beats, self.r_waits, self.port_waits, self.reads = [], [], [], [], []
+        if not path.exists():
+            raise TestFailure(f"no probe events in {path}: the probe is not bound or did not run")
+        lines = path.read_text().splitlines()
+        if not lines or lines[0] != "PROBE":
+            raise TestFailure(f"{path} does not start with the probe's header")
+        lists = {"S": self.steps, "R": self.beats, "W": self.r_waits, "P": self.port_waits}
+        for number, text in enumerate(lines[1:], 2):
+            fields = text.split()
+            try:
+                if fields[0] in lists and len(fields) == 2:
+                    lists[fields[0]].append(int(fields[1]))
+                elif fields[0] == "A" and len(fields) == 4:
+                    self.reads.append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
+                else:
+                    raise ValueError
+            except (ValueError, IndexError):
+                raise TestFailure(f"{path}:{number}: unparsed line '{text}'") from None
+
+    @staticmethod
+    def between(cycles, lo, hi):
+        return [cycle for cycle in cycles if lo < cycle <= hi]
+
+
+def read_marks(path, count):
+    """Cycles at which the testbench saw each job complete."""
+    if not path.exists():
+        raise TestFailure(f"no job completion marks in {path}")
+    marks = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        fields = text.split()
+        if len(fields) != 3 or fields[0] != "J":
+            raise TestFailure(f"{path}:{number}: unparsed line '{text}'")
+        marks.append(int(fields[2]))
+    expect(len(marks) == count, f"{len(marks)} job completions marked, expected {count}")
+    return marks
+
+
+def stream_rate(cycles):
+    """Events per cycle from the first to the last event."""
+    return len(cycles) / (cycles[-1] - cycles[0] + 1)
+
+
+def check_results(job, dump):
+    """Protocol, records, every defined byte and the registers against the model; outputs against the bound."""
     missing = [name for name in DUMPED_REGS if name not in dump.registers]
-    if missing:
-        raise TestFailure(f"registers missing from the dump: {', '.join(missing)}")
-    if any(result.status != 0 for result in job.results):
-        raise TestFailure("the model did not finish the job OK")
-
-    # Compare memory, record and registers with the model
+    expect(not missing, f"registers missing from the dump: {', '.join(missing)}")
+    expect(all(result.status == 0 for result in job.results), "the model did not finish every job OK")
     asyncio.run(dump.compare(job.model, job.results))
-    if dump.registers["ERR_CODE"] & ERR_VALID:
-        raise TestFailure(f"error log holds 0x{dump.registers['ERR_CODE']:x}")
-    failures, checked = check_bound(job.a, job.b, result_values(dump.mem.read(DEST, SIZE * SIZE * 4), SIZE, SIZE, 4 * SIZE))
-    if failures:
-        raise TestFailure(f"{len(failures)} outputs of the MXFP8 GEMM break the bound")
+    expect(not dump.registers["ERR_CODE"] & ERR_VALID, f"error log holds 0x{dump.registers['ERR_CODE']:x}")
 
-    # Measure from the first DMA read request to the last store's B response
-    if dump.window is None or min(dump.window) < 0:
-        raise TestFailure(f"no measuring window in the dump ({dump.window})")
+    # Hold every output to the bound a stripe of A rows at a time, which keeps the pairs in memory small
+    size = job.size
+    result = result_values(dump.mem.read(DEST, size * size * 4), size, size, 4 * size)
+    failures, checked = 0, 0
+    for first in range(0, size, BOUND_ROWS):
+        rows = slice(first, first + BOUND_ROWS)
+        stripe = dataclasses.replace(job.a, rows=BOUND_ROWS, codes=job.a.codes[rows], clean=job.a.clean[rows], scales=job.a.scales[rows])
+        bad, count = check_bound(stripe, job.b, result[rows])
+        failures += len(bad)
+        checked += count
+    expect(not failures, f"{failures} outputs of the MXFP8 GEMM break the bound")
+    log.info("memory, record and registers match the model; %d outputs within the bound", checked)
+
+
+def report_steps(steps, first_read, last_store):
+    """Log the K-step count and span, where the array idles, and the window's ends."""
+    expect(steps, "no K-step seen")
+    idle = sorted(((later - earlier - 1, earlier + 1) for earlier, later in zip(steps, steps[1:]) if later - earlier > 1), reverse=True)
+    log.info("first read at %d, first K-step %d cycles later at %d, %d K-steps from %d to %d with %d idle cycles between "
+             "(%d gaps), last K-step %d cycles before the last store response at %d", first_read, steps[0] - first_read, steps[0],
+             len(steps), steps[0], steps[-1], steps[-1] - steps[0] + 1 - len(steps), len(idle), last_store - steps[-1], last_store)
+    log.info("longest idle stretches of the array (cycles, from cycle): %s", idle[:LONGEST_IDLE])
+
+
+def report_tiles(job, steps, reads, first_read):
+    """Log each tile's first K-step against the read requests of its new panels.
+
+    A panel can be loaded again later, so only the requests made from the
+    start of tile t-2 on count for tile t.
+    """
+    per_tile = len(steps) // len(job.panels)
+    starts = [steps[number * per_tile] for number in range(len(job.panels))]
+    for number, loads in enumerate(job.panels):
+        first = starts[number]
+        before = first - steps[number * per_tile - 1] - 1 if number else first - first_read
+        after = starts[number - 2] if number >= 2 else 0
+        requests = []
+        for operand, lo, length in loads:
+            accepts = [accept for accept, ident, addr in reads if ident < DMA_READ_IDS and lo <= addr < lo + length and after <= accept <= first]
+            requests.append(f"{operand} read requests {min(accepts)} to {max(accepts)}" if accepts else f"{operand} not found")
+        log.info("tile %d: first K-step at %d after %d idle cycles; %s", number, first, before, ", ".join(requests))
+
+
+def check_target4(job, dump, activity):
+    """Utilization from the first DMA read request to the last store's B response, and the K-step count."""
+    expect(dump.window is not None and min(dump.window) >= 0, f"no measuring window in the dump ({dump.window})")
     first_read, last_store = dump.window
+    expect(activity.reads and activity.reads[0][0] == first_read,
+           f"the probe's first DMA read request ({activity.reads[0][0] if activity.reads else None}) is not the memory's ({first_read})")
+    steps = activity.steps
     span = last_store - first_read
     utilization = job.ideal / span
     label = f"{TILE}x{TILE} tiles" if job.kind == "tiled" else "panel layout"
-    log.info("target 4, %s: %d ideal cycles over %d measured cycles (first read %d, last store response %d) = %.1f%% (target %.0f%%), "
-             "%d outputs within the bound", label, job.ideal, span, first_read, last_store, 100 * utilization, 100 * TARGET, checked)
-    if utilization < TARGET:
-        raise TestFailure(f"MXFP8 utilization {100 * utilization:.1f}% is below the {100 * TARGET:.0f}% of target 4")
+    log.info("target 4, %s: %d ideal cycles over %d measured cycles (first read %d, last store response %d) = %.1f%% (target %.0f%%)",
+             label, job.ideal, span, first_read, last_store, 100 * utilization, 100 * TARGET)
+    report_steps(steps, first_read, last_store)
+    if job.kind == "tiled":
+        report_tiles(job, steps, activity.reads, first_read)
+    expect(len(steps) == job.ideal, f"{len(steps)} K-steps, expected {job.ideal}")
+    expect(utilization >= TARGET, f"MXFP8 utilization {100 * utilization:.1f}% is below the {100 * TARGET:.0f}% of target 4")
+
+
+def check_under_gemm(job, activity, marks):
+    """The GEMM alone against the GEMM beside 256 KiB of loads: K-steps per cycle and the load rate."""
+    alone_steps = activity.between(activity.steps, marks[0], marks[1])
+    shared_steps = activity.between(activity.steps, marks[1], marks[2])
+    beats = activity.between(activity.beats, marks[1], marks[2])
+    pieces, piece_bytes = UNDER_GEMM_PIECES, UNDER_GEMM_PIECE_BYTES
+    expect(len(alone_steps) == len(shared_steps) > 0, f"K-steps {len(alone_steps)} alone and {len(shared_steps)} with loads")
+    expect(len(beats) == pieces * piece_bytes // BEAT_BYTES, f"{len(beats)} load beats, expected {pieces * piece_bytes // BEAT_BYTES}")
+    alone_busy = stream_rate(alone_steps)
+    shared_busy = stream_rate(shared_steps)
+    window_steps = [cycle for cycle in shared_steps if beats[0] <= cycle <= beats[-1]]
+    window_busy = len(window_steps) / (beats[-1] - beats[0] + 1)
+    load_rate = stream_rate(beats)
+    size = job.size
+    log.info("MXFP8 GEMM %dx%dx%d: %d K-steps, array busy %.4f alone (K-steps %d to %d) and %.4f beside the loads "
+             "(K-steps %d to %d, %.4f within the load span)", size, size, DEPTH, len(shared_steps), alone_busy, alone_steps[0],
+             alone_steps[-1], shared_busy, shared_steps[0], shared_steps[-1], window_busy)
+    log.info("DMA loads beside the GEMM: %d beats in %d cycles (%d to %d), %.3f beats per cycle (target %.1f)", len(beats),
+             beats[-1] - beats[0] + 1, beats[0], beats[-1], load_rate, LOAD_RATE)
+    log.info("while the GEMM and loads ran: R data waited %d cycles, a DMA scratchpad write waited on its port %d cycles",
+             len(activity.between(activity.r_waits, marks[1], marks[2])), len(activity.between(activity.port_waits, marks[1], marks[2])))
+    for name, steps in (("alone", alone_steps), ("beside the loads", shared_steps)):
+        idle = sorted(((later - earlier - 1, earlier + 1) for earlier, later in zip(steps, steps[1:]) if later - earlier > 1), reverse=True)
+        log.info("GEMM %s: %d idle cycles between K-steps in %d gaps, longest (cycles, from cycle): %s", name,
+                 steps[-1] - steps[0] + 1 - len(steps), len(idle), idle[:LONGEST_IDLE])
+    expect(beats[0] > shared_steps[0] and beats[-1] < shared_steps[-1], "the loads did not run inside the GEMM")
+    expect(load_rate >= LOAD_RATE, f"DMA loads beside the GEMM reach {load_rate:.3f} beats per cycle, below {LOAD_RATE}")
+    expect(shared_busy >= alone_busy and window_busy >= alone_busy,
+           f"array busy drops from {alone_busy:.4f} alone to {shared_busy:.4f} ({window_busy:.4f} within the loads)")
+
+
+def check(job, out):
+    """Compare the dump with the model, then judge the rates from the probe's events."""
+    dump = Dump(out / "dump.txt")
+    activity = Activity(out / "activity.txt")
+    check_results(job, dump)
+    if job.kind == "under_gemm":
+        check_under_gemm(job, activity, read_marks(out / "marks.txt", len(job.ends)))
+    else:
+        check_target4(job, dump, activity)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("step", choices=("prepare", "check"))
-    parser.add_argument("--job", choices=("panel", "tiled"), default="panel")
+    parser.add_argument("--job", choices=("panel", "tiled", "under_gemm"), default="panel")
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=112)
     args = parser.parse_args()
     logging.basicConfig(level=logging.INFO, format="%(name)s: %(message)s")
     args.out.mkdir(parents=True, exist_ok=True)
     log.info("%s: building the %s job and running the model, seed %d", args.step, args.job, args.seed)
-    job = Job(args.job, args.seed)
     try:
+        job = Job(args.job, args.seed)
         if args.step == "prepare":
             prepare(job, args.out)
         else:

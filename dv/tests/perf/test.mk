@@ -1,32 +1,43 @@
-# Target 4 at shipped size in an SV testbench
+# Shipped-size rate tests in an SV testbench
 
-# perf_job.py builds the jobs of top_perf and top_perf_tiled with their own
-# layout code and seeds, and checks the dump against the model. The memory
-# plusargs match the cocotb tests' memory settings: 200-cycle reads, 10% R
-# stalls, ready bursts in any order, no write latency.
-PERF_OUT = $(BUILD)/perf
-PERF_SEED ?= 112
-PERF_TILED_SEED ?= 116
-PERF_TIMEOUT ?= 3600
-PERF_FILES = $(foreach f,rtl/top/top.f $(TOP_TEST_BINDS),-f $f) \
+# Under cocotb these tests run for 20 to 35 minutes, because the simulator
+# leaves its compiled mode once Python starts, so make test runs them in the
+# netlist job testbench with a rate probe bound into the top. perf_job.py
+# lays out each ring with the code of the cocotb tests (make perf-cocotb-<test>
+# runs those), and checks the dump and the probe's events against the model
+# and the targets. The testbench runs it before and after the simulation, so
+# that the simulator's exit code carries the result.
+PERF_FILES = rtl/top/top.f $(TOP_TEST_BINDS) dv/tests/perf/dv_perf_probe.sv dv/tests/perf/perf_bind.sv \
   dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv
-PERF_PLUSARGS := +early_reset=1 +read_latency=200 +write_latency=0 +r_stall=10 +other_stall=0 +queue_depth=4096 +in_order=0
 perf_job = env PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests/gate:$(CURDIR)/dv/tests/top \
   $(PYTHON) dv/tests/perf/perf_job.py $1 --job $2 --out $3 --seed $4
 
-# Prepare, simulate and check one job: $1 target, $2 job, $3 seed
-define perf_run
-rm -rf $(PERF_OUT)/$2 && mkdir -p $(PERF_OUT)/$2 && \
-$(call perf_job,prepare,$2,$(PERF_OUT)/$2,$3) && \
-$(call sv_top_sim,$1,dv_gate_job_tb,$(PERF_FILES) $(PERF_PLUSARGS) +mem=$(PERF_OUT)/$2/mem.hex \
-  +regs=$(PERF_OUT)/$2/regs.txt +dump=$(PERF_OUT)/$2/dump.txt,$3,$(PERF_OUT)/$2,$(TOP_RANDOM_INIT),$(PERF_TIMEOUT)) && \
-$(call perf_job,check,$2,$(PERF_OUT)/$2,$3)
+# Memory settings of the cocotb tests: 200-cycle reads with 10% R stalls and
+# ready bursts in any order for target 4, 400-cycle reads in order for the
+# loads beside a GEMM, and no write latency
+PERF_TARGET4_MEMORY := +read_latency=200 +write_latency=0 +r_stall=10 +other_stall=0 +queue_depth=4096 +in_order=0
+PERF_UNDER_GEMM_MEMORY := +read_latency=400 +write_latency=0 +r_stall=0 +other_stall=0 +queue_depth=4096 +in_order=1
+
+# Register one rate test: $1 test name, $2 job, $3 seed, $4 memory plusargs
+define perf_test
+TESTS += $1
+$1_KIND := sv
+$1_TOP := dv_gate_job_tb
+$1_FILES = $$(PERF_FILES)
+$1_SEED := $3
+$1_RANDOM_INIT = $$(TOP_RANDOM_INIT)
+$1_TIMEOUT := 1800
+$1_PLUSARGS = +early_reset=1 $4 +mem=$$(call test_out,$1)/mem.hex +regs=$$(call test_out,$1)/regs.txt \
+  +dump=$$(call test_out,$1)/dump.txt +activity=$$(call test_out,$1)/activity.txt +marks=$$(call test_out,$1)/marks.txt \
+  '+prepare=$$(call perf_job,prepare,$2,$$(call test_out,$1),$3)' '+check=$$(call perf_job,check,$2,$$(call test_out,$1),$3)'
 endef
+
+$(eval $(call perf_test,top_perf,panel,112,$(PERF_TARGET4_MEMORY)))
+$(eval $(call perf_test,top_perf_tiled,tiled,116,$(PERF_TARGET4_MEMORY)))
+$(eval $(call perf_test,top_dma_under_gemm,under_gemm,114,$(PERF_UNDER_GEMM_MEMORY)))
 
 .PHONY: perf-sv perf-sv-tiled
 
-perf-sv:
-	@$(call perf_run,perf-sv,panel,$(PERF_SEED))
+perf-sv: test-top_perf
 
-perf-sv-tiled:
-	@$(call perf_run,perf-sv-tiled,tiled,$(PERF_TILED_SEED))
+perf-sv-tiled: test-top_perf_tiled

@@ -102,18 +102,25 @@ $(foreach test,inference conflicts training training_conflicts store_latency,$(e
 # Around 100 s alone, and up to three times that on a loaded machine
 top_transpose_TIMEOUT := 600
 
-# Target 4 at the shipped size. Each shipped-size rate test below runs for
-# 20 to 35 minutes in up to 5 GB.
-$(eval $(call top_test,top_perf,perf_mxfp8,112,0,,))
-top_perf_TIMEOUT := 3600
+# Target 4, as panels and as equal tiles, and DMA loads beside a streaming
+# MXFP8 GEMM, at the shipped size. Under cocotb each runs for 20 to 35
+# minutes in up to 5 GB, so make test runs them in the SV testbench under the
+# same names (dv/tests/perf) and make perf-cocotb-<test> runs them here.
+define top_cocotb_perf
+$(call top_test,cocotb_$1,$2,$3,0,,)
+TESTS := $$(filter-out cocotb_$1,$$(TESTS))
+TOP_COCOTB_PERF += $1
+cocotb_$1_MODULE := $4
+cocotb_$1_TIMEOUT := 3600
+endef
+TOP_COCOTB_PERF :=
+$(eval $(call top_cocotb_perf,top_perf,perf_mxfp8,112,test_top))
+$(eval $(call top_cocotb_perf,top_dma_under_gemm,dma_under_gemm,114,test_top_perf))
+$(eval $(call top_cocotb_perf,top_perf_tiled,perf_tiled,116,test_top_perf))
 
-# DMA loads beside a streaming MXFP8 GEMM and target 4 as equal tiles, at the shipped size
-$(eval $(call top_test,top_dma_under_gemm,dma_under_gemm,114,0,,))
-top_dma_under_gemm_MODULE := test_top_perf
-top_dma_under_gemm_TIMEOUT := 3600
-$(eval $(call top_test,top_perf_tiled,perf_tiled,116,0,,))
-top_perf_tiled_MODULE := test_top_perf
-top_perf_tiled_TIMEOUT := 3600
+.PHONY: $(addprefix perf-cocotb-,$(TOP_COCOTB_PERF))
+$(addprefix perf-cocotb-,$(TOP_COCOTB_PERF)): perf-cocotb-%:
+	@$(call sim_test,cocotb_$*)
 
 # A stream of 4 KiB loads through the DMA queue, with a scratchpad that holds all of them
 $(eval $(call top_test,top_dma_stream,dma_stream,115,0,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))

@@ -86,21 +86,16 @@ async def run_jobs(env, model, ring, ends, after_job):
 # DMA loads into a scratchpad that an MXFP8 GEMM streams from
 
 
-@cocotb.test()
-async def dma_under_gemm(dut):
-    """DMA loads at 400-cycle latency while an MXFP8 GEMM streams its operands.
+UNDER_GEMM_PIECES = 16
+UNDER_GEMM_PIECE_BYTES = 16 * 1024
 
-    The same GEMM, to the same output, runs once alone and once with 256 KiB
-    of loads beside it. The
-    load rate is R beats per cycle from the first to the last beat, which
-    the DMA takes only as fast as the scratchpad takes its writes. The array
-    figure is K-steps per cycle from the GEMM's first to its last K-step,
-    and also within the span of the load beats.
+
+def under_gemm_job(env, nrng, load):
+    """Ring of four jobs: operand loads, the GEMM alone, the GEMM beside 256 KiB of loads, stores.
+
+    load(addr, data) puts data into system memory. Returns the ring, the
+    ring index at the end of each job, the operands and the GEMM size.
     """
-    env = Env(dut, config=MemoryConfig(read_latency=400))
-    await env.start()
-    nrng = np.random.default_rng(env.seed)
-    model = env.new_model()
     size, k = 8 * env.rows, 1024
     a = make_operand(nrng, FMT_E4M3, size, k)
     b = make_operand(nrng, FMT_E4M3, size, k)
@@ -109,15 +104,15 @@ async def dma_under_gemm(dut):
     addrs = []
     for number, data in enumerate((a.element_bytes(), a.scale_bytes(), b.element_bytes(), b.scale_bytes())):
         src = SOURCE + number * 0x100000
-        env.load(model, src, data)
+        load(src, data)
         dst = spm.take(len(data), 1024)
         addrs.append(dst)
         operand_loads.append(dma_load(src, dst, len(data)))
     out = spm.take(4 * size * size, 1024)
-    pieces, piece_bytes = 16, 16 * 1024
+    pieces, piece_bytes = UNDER_GEMM_PIECES, UNDER_GEMM_PIECE_BYTES
     fill = spm.take(pieces * piece_bytes, 1024)
     fill_source = SOURCE + 0x400000
-    env.load(model, fill_source, random_bytes(env.rng, pieces * piece_bytes))
+    load(fill_source, random_bytes(env.rng, pieces * piece_bytes))
 
     def gemm(out):
         return enc.Gemm(fmt_a=FMT_E4M3, fmt_b=FMT_E4M3, m=size, n=size, k=k, panel=size // env.rows, a_addr=addrs[0], a_scale_addr=addrs[1],
@@ -136,6 +131,26 @@ async def dma_under_gemm(dut):
     for descriptors in (len(operand_loads), 1, 1 + pieces, 3):
         count += descriptors + 2
         ends.append(count)
+    return ring, ends, a, b, size
+
+
+@cocotb.test()
+async def dma_under_gemm(dut):
+    """DMA loads at 400-cycle latency while an MXFP8 GEMM streams its operands.
+
+    The same GEMM, to the same output, runs once alone and once with 256 KiB
+    of loads beside it. The
+    load rate is R beats per cycle from the first to the last beat, which
+    the DMA takes only as fast as the scratchpad takes its writes. The array
+    figure is K-steps per cycle from the GEMM's first to its last K-step,
+    and also within the span of the load beats.
+    """
+    env = Env(dut, config=MemoryConfig(read_latency=400))
+    await env.start()
+    nrng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring, ends, a, b, size = under_gemm_job(env, nrng, lambda addr, data: env.load(model, addr, data))
+    pieces, piece_bytes = UNDER_GEMM_PIECES, UNDER_GEMM_PIECE_BYTES
 
     activity = Activity(env)
     marks = {}
@@ -163,7 +178,7 @@ async def dma_under_gemm(dut):
     failures, checked = check_bound(a, b, result_values(env.mem.read(DEST, 4 * size * size), size, size, 4 * size))
     expect(not failures, f"{len(failures)} outputs of the GEMM break the bound")
     dut._log.info("MXFP8 GEMM %dx%dx%d: %d K-steps, array busy %.4f alone and %.4f beside the loads (%.4f within the load span)",
-                  size, size, k, len(shared_steps), alone_busy, shared_busy, window_busy)
+                  size, size, a.k, len(shared_steps), alone_busy, shared_busy, window_busy)
     dut._log.info("DMA loads beside the GEMM: %d beats in %d cycles, %.3f beats per cycle (target 0.9), %.0f s",
                   len(beats), beats[-1] - beats[0] + 1, load_rate, time.monotonic() - started)
     dut._log.info("while the GEMM and loads ran: R data waited %d cycles, a DMA scratchpad write waited on its port %d cycles",
