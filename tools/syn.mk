@@ -338,7 +338,7 @@ then echo "$1: simulation ended after $$(( $$(date +%s) - start )) s"; \
 else echo "$1: simulation FAILED after $$(( $$(date +%s) - start )) s, see $5/sim.log"; tail -20 $5/sim.log; exit 1; fi
 endef
 
-.PHONY: gate-synth gate-test gate-reset
+.PHONY: gate-synth gate-test gate-job gate-reset $(addprefix gate-test-,$(GATE_RUNS))
 
 gate-synth: $(GATE_NET)
 
@@ -346,12 +346,26 @@ $(GATE_NET): $(wildcard rtl/*/*.sv rtl/*/*.f syn/*.sdc)
 	@$(call syn_run,dv_npu_top,$(GATE_OUT)/syn,$(GATE_PARAMS),$(call syn_lists,dv_npu_top),$(call syn_sdc,dv_npu_top))
 
 # Prepare the job from the model, run it on the netlist, compare with the model
-gate-test: gate-synth
+gate-job: gate-synth
 	@rm -rf $(GATE_JOB) && mkdir -p $(GATE_JOB)
 	@$(call gate_job,prepare)
-	@$(call gate_sim,gate-test,dv_gate_job_tb,dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv \
+	@$(call gate_sim,gate-job,dv_gate_job_tb,dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv \
 	  +mem=$(GATE_JOB)/mem.hex +regs=$(GATE_JOB)/regs.txt +dump=$(GATE_JOB)/dump.txt,$(GATE_SEED),$(GATE_JOB))
 	@$(call gate_job,check)
+
+# The job sets of dv/tests/gate/test.mk (GATE_RUNS), one netlist run each
+gate_set = env PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests/gate $(GATE_ENV) \
+  $(PYTHON) dv/tests/gate/gate_job.py $1 --set $(GATE_SET_$2) --seed $(GATE_SEED_$2) --out $(GATE_OUT)/run-$2 \
+  --known $(KNOWN_ISSUES)
+gate-test: $(addprefix gate-test-,$(GATE_RUNS))
+
+$(addprefix gate-test-,$(GATE_RUNS)): gate-test-%: gate-synth
+	@rm -rf $(GATE_OUT)/run-$* && mkdir -p $(GATE_OUT)/run-$*
+	@$(call gate_set,prepare,$*)
+	@$(call gate_sim,gate-test-$*,dv_gate_job_tb,dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv \
+	  +mem=$(GATE_OUT)/run-$*/mem.hex +regs=$(GATE_OUT)/run-$*/regs.txt +dump=$(GATE_OUT)/run-$*/dump.txt \
+	  +errors=$(GATE_OUT)/run-$*/errors.txt $(GATE_MEMORY_$*),$(GATE_SEED_$*),$(GATE_OUT)/run-$*)
+	@$(call gate_set,check,$*)
 
 # Start from unknown flops, SRAM words and inputs
 gate-reset: gate-synth
