@@ -116,18 +116,3 @@ $(shell mkdir -p $(call test_out,$1))$(file >$(call test_out,$1)/build.sh,$(call
   --known $(KNOWN_ISSUES) $(if $(filter verilator,$(SIM)),--build-timeout $(VERILATOR_BUILD_TIMEOUT) \
   --timeout $(shell expr $(call test_timeout,$1) \* $(VERILATOR_TIMEOUT_SCALE)),--timeout $(call test_timeout,$1))
 endef
-
-# An SV testbench of the top, outside cocotb, whose Python would keep the
-# simulator out of its compiled mode for the whole run: $1 label, $2 top,
-# $3 file lists, files and plusargs, $4 seed, $5 folder, $6 modules that
-# start at random, $7 time limit in seconds
-define sv_top_sim
-echo "$1: simulation, log in $5/sim.log" && \
-set -o pipefail && start=$$(date +%s) && \
-if timeout $7 /usr/bin/time -f '$1: %e s, %M KB peak' poppy sim --top $2 --timescale $(TIMESCALE) --seed $4 \
-    $(if $6,--two-state=random:$4 --two-state-module $6) $3 2>&1 | tee $5/sim.log \
-    | grep --line-buffered -E '^(cycle|out of reset|ring started|job done|axi memory|PASS|ERROR|Error|Fatal|$1:)' \
-    | sed -u '/^$1:/!s/^/$1: /'; \
-then echo "$1: simulation ended after $$(( $$(date +%s) - start )) s"; \
-else echo "$1: simulation FAILED after $$(( $$(date +%s) - start )) s, see $5/sim.log"; tail -20 $5/sim.log; exit 1; fi
-endef
