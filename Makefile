@@ -63,7 +63,7 @@ help:
 	@echo "  pnr              layout of the PE and the reduced array tile, with sign-off checks"
 	@echo "  gate-test        job sets on the synthesized reduced top under three memory timings (gate-test-<run>)"
 	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
-	@echo "  perf-sv          target 4 at shipped size in an SV testbench (perf-sv-tiled: equal 64x64 tiles)"
+	@echo "  perf-sv          the same as test-top_perf (perf-sv-tiled: test-top_perf_tiled)"
 	@echo "  clean            remove $(BUILD)/"
 	@echo "Shipped builds: $(if $(TOP_SOURCE),$(BUILDS) of $(TOP),none yet ($(TOP) not found))"
 
