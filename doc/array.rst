@@ -81,11 +81,17 @@ elements of stored row ``k``. The 8 columns of a B tile fill half a word,
 and the B stage keeps that half. The stage collects the words of stored
 rows ``4b`` to ``4b + 3`` from four readers and hands every lane the four
 elements of its own row or column as K-step ``b``, one K-step per cycle.
+The first K-step of a tile waits until every reader holds its words of the
+tile's first 16 stored rows (the first 4 K-steps), or receives the last of
+them in that cycle, as an untransposed lane starts with a whole word of 4
+K-steps. Without this wait a reader whose first read meets a run of stalls
+leaves a gap a few K-steps into the tile. Each reader sends its first read
+in the cycle its tile arrives, as a lane does.
 
 ================================ =========================================
 Buffer                           Size
 ================================ =========================================
-Words per reader, in flight or   4 of 256 bits for A, 8 of 128 bits
+Words per reader, in flight or   6 of 256 bits for A, 16 of 128 bits
 waiting                          for B
 K-step assembly register         4 words
 Tiles queued per stage           8, the same as the lanes
@@ -93,7 +99,10 @@ Tiles queued per stage           8, the same as the lanes
 
 A transposed side therefore reads 4 words per cycle. Each A lane port
 carries one read every four cycles, the load of an untransposed BF16
-operand, and each B lane port one read every two cycles. Each side requests
+operand, and each B lane port one read every two cycles. A read that waits
+for ready holds back the reads behind it on its port, and a B port, which
+is twice as busy, takes twice as long to catch up after a run of stalls,
+so a B reader holds 16 words against 6 for an A reader. Each side requests
 16 consecutive stored rows in every four cycles, and each bank serves one of
 them per cycle. Stored row ``k`` of a tile is word ``w0 + k * P``, where
 ``P`` is the pitch in words, so the pitch decides how these rows spread over
@@ -459,15 +468,20 @@ per bank and cycle, and reads answered 5 cycles after their grant.
 Operands            Model          Busy cycles  MACs per       Untransposed
                                    of the array cycle          busy
 =================== ============== ============ ============== ============
-A transposed        Ideal          100%         488            100%
-B transposed        Ideal          100%         488            100%
-Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         483            100%
+A transposed        Ideal          100%         489            100%
+B transposed        Ideal          100%         489            100%
+Both transposed     Ideal          100%         489            100%
+Both transposed     20% stalls     100%         485            100%
 Both transposed     Banks          100%         488            100%
 =================== ============== ============ ============== ============
 
 The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
-done in the three models. The bank table under `Transposed operands`_ comes
+done in the three models. The same GEMM under 20% stalls on three further
+random streams was 100% busy untransposed and with A or both transposed,
+but 100%, 99.9% and 99.6% busy with B alone transposed. A B port carries a
+read every two cycles, so a run of stalls on one B port in the first cycles
+of a job can still empty that reader before its read-ahead has built up.
+The bank table under `Transposed operands`_ comes
 from the address mapping, not from a run, and the same pitch rule applies to
 the rows of an untransposed operand, whose 16 lanes each read one word every
 four K-steps.

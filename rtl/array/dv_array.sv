@@ -52,10 +52,11 @@ module dv_array
   localparam int unsigned ROW_DEPTH = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned RELOAD_START_DELAY = 3;
-  // Size each transpose reader for 64 stored rows per side, which covers
-  // the read latency at 4 rows per cycle
-  localparam int unsigned A_TRANS_DEPTH = (ROWS >= 16) ? 4 : 64 / ROWS;
-  localparam int unsigned B_TRANS_DEPTH = (COLS >= 16) ? 4 : 64 / COLS;
+  // Give each transpose reader 32 cycles of stored rows, the read-ahead of an
+  // untransposed BF16 lane, to ride out runs of scratchpad stalls. Reduced
+  // builds below 8 lanes keep 64 stored rows per side.
+  localparam int unsigned A_TRANS_DEPTH = (ROWS >= 8) ? 128 / ROWS : 64 / ROWS;
+  localparam int unsigned B_TRANS_DEPTH = (COLS >= 8) ? 128 / COLS : 64 / COLS;
 
   logic                                                     flush;
 

@@ -15,7 +15,11 @@ module dv_stream_transpose
     localparam int unsigned SLICES      = (2 * LANES >= SPM_WORD_BYTES) ? 1 : SPM_WORD_BYTES / (2 * LANES),
     localparam int unsigned SLICE_IDX_W = (SLICES > 1) ? $clog2(SLICES) : 1,
     localparam int unsigned SEG_PTR_W = $clog2(SEG_DEPTH),
-    localparam int unsigned RESV_W = $clog2(DEPTH + 1)
+    localparam int unsigned RESV_W = $clog2(DEPTH + 1),
+    localparam int unsigned PRIME_ROWS = (READERS > 4 * SLOTS) ? READERS : 4 * SLOTS,
+    localparam int unsigned PRIME_WORDS = PRIME_ROWS / READERS,
+    localparam int unsigned PRIME_W = $clog2(PRIME_WORDS + 1),
+    localparam int unsigned PRIME_ROWS_W = $clog2(PRIME_ROWS + 1)
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -47,6 +51,8 @@ module dv_stream_transpose
   logic          [ READERS-1:0]              rd_pop;
   logic          [ READERS-1:0]              rd_fifo_valid;
   logic          [ READERS-1:0][SLICE_W-1:0] rd_fifo_data;
+  logic          [ READERS-1:0][ RESV_W-1:0] rd_fifo_count;
+  logic          [ READERS-1:0]              rd_arrive;
   logic          [ READERS-1:0][ RESV_W-1:0] rd_resv_q;
   logic          [ READERS-1:0]              rd_seg_end;
   // Room is reserved before the read, and the checker asserts it
@@ -75,6 +81,12 @@ module dv_stream_transpose
   logic                                      free;
   logic                                      complete;
 
+  logic          [ SEG_PTR_W:0]              seg_next_ptr;
+  logic          [ READERS-1:0][PRIME_W-1:0] prime_need_q;
+  logic                                      primed;
+  logic                                      primed_q;
+  logic                                      go;
+
   logic                                      out_valid_q;
   logic          [   SLOTS-1:0]              out_need_q;
   logic          [         4:0]              out_lanes_q;
@@ -84,6 +96,20 @@ module dv_stream_transpose
   function automatic int unsigned slot_reader(int unsigned slot, logic [GROUP_W-1:0] grp);
     slot_reader = (SLOTS * 32'(grp) + slot) & (READERS - 1);
   endfunction
+
+  // Count the words each reader owes the first PRIME_ROWS rows of a segment
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [READERS-1:0][PRIME_W-1:0] prime_words(dv_trans_seg_t seg);
+    logic [PRIME_ROWS_W-1:0] first;
+    first = (seg.rows >= 16'(PRIME_ROWS)) ? PRIME_ROWS_W'(PRIME_ROWS) : PRIME_ROWS_W'(seg.rows);
+    for (int r = 0; r < READERS; r++) begin
+      prime_words[r] = '0;
+      if (seg.trans && (first > PRIME_ROWS_W'(r))) begin
+        prime_words[r] = PRIME_W'(((first - PRIME_ROWS_W'(r) - 1'b1) >> READERS_LOG2) + 1'b1);
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Keep every segment in walk order
   assign trans_walk_seg_ready = !flush && ((seg_wr_ptr_q - seg_asm_ptr_q) != (SEG_PTR_W + 1)'(SEG_DEPTH));
@@ -116,6 +142,9 @@ module dv_stream_transpose
     logic          [           16:0] row_q;
     logic          [SPM_WADDR_W-1:0] word_q;
     logic          [SPM_WADDR_W-1:0] pitch_words;
+    logic          [           16:0] row_now;
+    logic          [SPM_WADDR_W-1:0] word_now;
+    logic                            no_rows;
     logic                            skip;
     logic                            want;
     logic                            tag_valid;
@@ -129,16 +158,19 @@ module dv_stream_transpose
     assign seg = seg_mem_q[seg_rd_ptr_q[r][SEG_PTR_W-1:0]];
     assign pitch_words = seg.pitch[SPM_ADDR_W-1:5];
 
-    // Pass a segment with no row for this reader, else find its first row
-    // in a cycle of its own to keep the multiply off the request path
-    assign skip = !flush && seg_valid && !started_q && (!seg.trans || (17'(r) >= {1'b0, seg.rows}));
+    // Pass a segment with no row for this reader
+    assign no_rows = !seg.trans || (17'(r) >= {1'b0, seg.rows});
+    assign skip = !flush && seg_valid && !started_q && no_rows;
 
-    // Read stored rows r, r + READERS, ... below the row count
-    assign want = !flush && seg_valid && started_q && (rd_resv_q[r] != RESV_W'(DEPTH));
+    // Read stored rows r, r + READERS, ... below the row count, the first
+    // in the cycle the segment arrives, as a lane does
+    assign row_now = started_q ? row_q : 17'(r);
+    assign word_now = started_q ? word_q : seg.base[SPM_ADDR_W-1:5] + SPM_WADDR_W'(r) * pitch_words;
+    assign want = !flush && seg_valid && (started_q || !no_rows) && (rd_resv_q[r] != RESV_W'(DEPTH));
     assign trans_lane_req_valid[r] = want;
-    assign trans_lane_req_addr[r] = word_q;
+    assign trans_lane_req_addr[r] = word_now;
     assign rd_take[r] = want && lane_trans_req_ready[r];
-    assign rd_seg_end[r] = skip || (rd_take[r] && ((row_q + 17'(READERS)) >= {1'b0, seg.rows}));
+    assign rd_seg_end[r] = skip || (rd_take[r] && ((row_now + 17'(READERS)) >= {1'b0, seg.rows}));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -152,13 +184,10 @@ module dv_stream_transpose
       end else if (rd_seg_end[r]) begin
         seg_rd_ptr_q[r] <= seg_rd_ptr_q[r] + 1'b1;
         started_q       <= 1'b0;
-      end else if (seg_valid && !started_q) begin
-        started_q <= 1'b1;
-        row_q     <= 17'(r);
-        word_q    <= seg.base[SPM_ADDR_W-1:5] + SPM_WADDR_W'(r) * pitch_words;
       end else if (rd_take[r]) begin
-        row_q  <= row_q + 17'(READERS);
-        word_q <= word_q + (pitch_words << READERS_LOG2);
+        started_q <= 1'b1;
+        row_q     <= row_now + 17'(READERS);
+        word_q    <= word_now + (pitch_words << READERS_LOG2);
       end
     end
 
@@ -190,7 +219,8 @@ module dv_stream_transpose
     );
 
     // Keep only the tile's lanes of each returned word
-    assign rsp_shifted = lane_trans_rsp_data[r] >> (32'(tag_slice) * SLICE_W);
+    assign rd_arrive[r] = lane_trans_rsp_valid[r] && tag_valid;
+    assign rsp_shifted  = lane_trans_rsp_data[r] >> (32'(tag_slice) * SLICE_W);
 
     dv_fifo #(
         .WIDTH(SLICE_W),
@@ -198,15 +228,13 @@ module dv_stream_transpose
     ) u_data_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (lane_trans_rsp_valid[r] && tag_valid),
+        .in_valid (rd_arrive[r]),
         .in_ready (rd_data_room[r]),
         .in_data  (rsp_shifted[SLICE_W-1:0]),
         .out_valid(rd_fifo_valid[r]),
         .out_ready(rd_pop[r]),
         .out_data (rd_fifo_data[r]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count    (rd_fifo_count[r])
     );
   end
 
@@ -217,6 +245,51 @@ module dv_stream_transpose
   assign blocks_left = asm_first_q ? asm_seg.blocks : blocks_left_q;
   assign last_block = (blocks_left == BLOCKS_W'(1));
   assign free = !out_valid_q || issue_trans_block_ready;
+
+  // Start a segment only when every reader holds its words of the first
+  // PRIME_ROWS stored rows. An untransposed lane starts with 4 K-steps in
+  // hand, and without this a reader whose first read met a run of stalls
+  // leaves a gap a few K-steps in. A word counts in the cycle it arrives,
+  // because the first K-step only takes words that are already held.
+  always_comb begin
+    primed = 1'b1;
+    for (int r = 0; r < READERS; r++) begin
+      primed = primed && (({1'b0, rd_fifo_count[r]} + (RESV_W + 1)'(rd_arrive[r])) >=
+                          (RESV_W + 1)'(prime_need_q[r]));
+    end
+  end
+
+  // Hold the words owed for the segment at the assembly in a register, to
+  // keep the segment multiplexer off the start path. A segment that arrives
+  // after the assembly reached its slot is taken from the walk.
+  assign seg_next_ptr = seg_asm_ptr_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prime_need_q <= '0;
+    end else if (flush) begin
+      prime_need_q <= '0;
+    end else if (complete && last_block) begin
+      prime_need_q <= (seg_push && (seg_wr_ptr_q == seg_next_ptr)) ? prime_words(walk_trans_seg) :
+          prime_words(seg_mem_q[seg_next_ptr[SEG_PTR_W-1:0]]);
+    end else if (seg_push && (seg_wr_ptr_q == seg_asm_ptr_q)) begin
+      prime_need_q <= prime_words(walk_trans_seg);
+    end
+  end
+
+  // Once started, the first block fills as words come, because its own
+  // fills lower the counts
+  assign go = asm_valid && free && (!asm_first_q || primed || primed_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= 1'b0;
+    end else if (flush || complete) begin
+      primed_q <= 1'b0;
+    end else if (go) begin
+      primed_q <= 1'b1;
+    end
+  end
 
   // Rows at and past K give zero elements and are never read
   always_comb begin
@@ -248,7 +321,7 @@ module dv_stream_transpose
     for (int s = 0; s < SLOTS; s++) begin
       for (int r = 0; r < READERS; r++) begin
         if (r == slot_reader(s, group)) begin
-          fill[s]   = asm_valid && free && pick[s] && rd_fifo_valid[r];
+          fill[s]   = go && pick[s] && rd_fifo_valid[r];
           rd_pop[r] = rd_pop[r] || fill[s];
         end
       end
@@ -258,7 +331,7 @@ module dv_stream_transpose
     end
   end
 
-  assign complete = asm_valid && free && ((need & ~(have_q | fill)) == '0);
+  assign complete = go && ((need & ~(have_q | fill)) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

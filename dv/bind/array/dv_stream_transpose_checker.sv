@@ -41,6 +41,13 @@ module dv_stream_transpose_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[r] |-> data_room[r]);
   end
 
+  // Keep room for the words a tile waits for before its first K-step, or
+  // the stage would never start it
+  localparam int unsigned PRIME_WORDS = (LANES >= 16) ? 1 : 16 / LANES;
+
+  a_prime_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) PRIME_WORDS <= DEPTH);
+
   // Hold a block until the issue takes it
   a_block_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
