@@ -67,9 +67,10 @@ module dv_stream_walk
   logic                              conv_q;
   logic                              depthwise_q;
   logic          [             15:0] channel_q;
-  logic          [             13:0] a_channel_units;
+  logic          [             15:0] channel_next;
+  logic          [             13:0] a_channel_units_q;
   logic                              dw_bf16;
-  logic          [             13:0] b_channel_units;
+  logic          [             13:0] b_channel_units_q;
   logic          [   SPM_ADDR_W-1:0] a_channel_offset;
   logic          [   SPM_ADDR_W-1:0] b_channel_offset;
   logic          [      WORDS_W-1:0] a_channel_words;
@@ -413,32 +414,45 @@ module dv_stream_walk
     end
   end
 
-  // Channel group of a depthwise tile, and where its block starts
+  // Find the block offset of a channel group, from the channel's 4-channel
+  // group number
+  function automatic logic [13:0] channel_units(logic [13:0] quad, dv_fmt_e fmt, logic depthwise,
+                                                logic wide);
+    if (!depthwise) begin
+      channel_units = '0;
+    end else if (wide) begin
+      channel_units = quad;
+    end else begin
+      channel_units = 14'(quad[13:3]) * 14'(block_units(fmt));
+    end
+  endfunction
+
+  // Channel group of a depthwise tile, and where its block starts. The
+  // block offsets are registered with the channel, because their multiply
+  // would otherwise sit in front of every lane's tile address.
+  assign channel_next = last_col_tile ? '0 : channel_q + 16'(COLS);
+
   always_ff @(posedge clk) begin
     if (walk_state_q == WALK_WORDS) begin
       channel_q <= '0;
+      a_channel_units_q <= '0;
+      b_channel_units_q <= '0;
     end else if (seg_fire && seg_last && last_stripe) begin
-      channel_q <= last_col_tile ? '0 : channel_q + 16'(COLS);
+      channel_q <= channel_next;
+      a_channel_units_q <= channel_units(channel_next[15:2], fmt_a_q, depthwise_q, dw_bf16);
+      b_channel_units_q <= channel_units(channel_next[15:2], fmt_b_q, depthwise_q, dw_bf16);
     end
   end
 
   // A BF16 depthwise tile reads 8 channels from the 8-byte group that holds
   // its first channel, and the issue moves that channel to element 0
   assign dw_bf16 = depthwise_q && (fmt_a_q == FMT_BF16);
-  assign a_channel_units = !depthwise_q ? '0 : (dw_bf16 ? 14'(channel_q[15:2]) :
-      14'(channel_q[15:5]) * 14'(block_units(
-      fmt_a_q
-  )));
-  assign b_channel_units = !depthwise_q ? '0 : (dw_bf16 ? 14'(channel_q[15:2]) :
-      14'(channel_q[15:5]) * 14'(block_units(
-      fmt_b_q
-  )));
-  assign a_channel_offset = SPM_ADDR_W'({a_channel_units, 3'd0});
-  assign b_channel_offset = SPM_ADDR_W'({b_channel_units, 3'd0});
-  assign a_channel_sum = 4'(a_channel_units[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
+  assign a_channel_offset = SPM_ADDR_W'({a_channel_units_q, 3'd0});
+  assign b_channel_offset = SPM_ADDR_W'({b_channel_units_q, 3'd0});
+  assign a_channel_sum = 4'(a_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
       fmt_a_q
   ))) + 4'd3;
-  assign b_channel_sum = 4'(b_channel_units[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
+  assign b_channel_sum = 4'(b_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
       fmt_b_q
   ))) + 4'd3;
   assign a_channel_words = WORDS_W'(a_channel_sum[3:2]);
