@@ -24,6 +24,8 @@ $(eval $(call array_test,array_k_tail,gemm_k_tail_e2m1_e5m2,13))
 $(eval $(call array_test,array_contention,gemm_contention,19))
 $(eval $(call array_test,array_rate,gemm_rate,14))
 $(eval $(call array_test,array_tile_sweep,gemm_tile_sweep,15))
+# Around 230 s alone, and more when it starts beside the other long tests
+array_tile_sweep_TIMEOUT := 900
 $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
