@@ -170,7 +170,7 @@ or CONV therefore keeps the array as busy with ``out_kind`` 1 as with
 ``out_kind`` 0. The engine's testbench measured E4M3 GEMMs of 8 tiles per
 stripe against a scratchpad model without stalls and a memory model that
 answers every store 400 cycles after it takes it, counting busy cycles as
-`Rate`_ does:
+`array rate`_ does:
 
 ====== ====== =========== =========== =========== ==================
 K      Tiles  K-steps     Busy,       Busy,       Most stores in
@@ -384,6 +384,8 @@ The CONV and DWCONV footprint that the command processor compares is the
 bounding range of the ranges read in the scratchpad on the read side, and
 the results range on the write side, in the scratchpad or, for ``out_kind``
 1, in system memory.
+
+.. _array rate:
 
 Rate
 ~~~~
