@@ -95,10 +95,8 @@ regression today.
      - Panel tile walk, and utilization counted from the first operand read
        request to the last store's B response.
      - ``top_perf`` (first panel grown as operands arrive) and
-       ``top_perf_tiled`` (equal 64x64 tiles), and the same jobs in an SV
-       testbench (``make perf-sv``, ``make perf-sv-tiled``)
-     - Runs; ``top_perf`` 93.6%, ``top_perf_tiled`` 88.6%, below target (a
-       known issue)
+       ``top_perf_tiled`` (equal 64x64 tiles)
+     - Runs; ``top_perf`` 95.3%, ``top_perf_tiled`` 91.5%
    * - 9
      - A same-cycle grant across 36 ports and 32 banks takes about 2.7 ns,
        over the 2.5 ns period.
@@ -115,12 +113,16 @@ regression today.
      - Medium
      - Each side has a transpose stage that reads four stored rows per
        cycle, spread over every lane port of that side, and builds one
-       K-step for all lanes per cycle.
+       K-step for all lanes per cycle. Each reader holds 32 cycles of
+       stored rows, and a tile starts once every reader holds its first
+       rows, so random stalls are ridden out as in a lane.
      - ``array_transpose``, ``array_transpose_rate`` (100% busy transposed
-       and untransposed with ideal and 32-bank models), ``top_transpose``,
-       ``top_transpose_rate``
-     - Runs; under random stalls both transposed is busy 0.996, so
-       ``array_transpose_rate`` is a known issue
+       and untransposed with ideal, 20%-stall and 32-bank models),
+       ``top_transpose``, ``top_transpose_rate``, ``top_transpose_limits``,
+       ``top_backward_chain``
+     - Runs; with B alone transposed two of three further stall streams
+       run by hand lose K-steps at the start (0.999 and 0.996, a known
+       issue)
    * - 11
      - Depthwise convolution reads a new pixel word per tap per row and is
        bound by scratchpad reads at about one tap per PE per cycle.
@@ -264,3 +266,79 @@ regression today.
        A unit test rounds the largest subnormal up to the smallest normal.
      - ``top_corners``, ``pe_training`` (``test_subnormal_round_up``)
      - Runs
+   * - 26
+     - The vector unit's FP32 multiplies and the GELU's Horner steps put
+       the partial-product selects, each driving a full row, and a carry
+       chain in one stage, so the full-size synthesis missed 2.5 ns by
+       19.5 ps at 16 endpoints.
+     - Medium
+     - The partial products are reduced to a sum and a carry row by 3:2
+       adders in one stage and added in the next, at the same latency. The
+       clamp of Phi was shown never to fire over every input and removed.
+     - ``make synth`` (vector unit +43.3 ps), ``vq_vec_gelu_accuracy``
+     - Runs outside CI
+   * - 27
+     - Under abort a DMA load offered a scratchpad write that was already
+       queued for its port in the second abort cycle, against the rule that
+       nothing more is written once the abort is seen. Only the aborted
+       load's own destination was written.
+     - Low
+     - From the second abort cycle on, queued words that a port has not
+       yet seen are dropped and their completion counts given back. A write
+       already offered stays until it is taken.
+     - ``dma_abort_walk`` (144 aborts swept over a strided walk),
+       ``dma_stress_1`` to ``dma_stress_4``
+     - Runs
+   * - 28
+     - A double-buffered job of equal 64x64 tiles, whose next tile's loads
+       are queued right behind the current tile's, missed target 4
+       (89.1%), because the memory chose at random among a deep backlog of
+       ready bursts and the younger descriptor's bursts overtook the older
+       one's last ones.
+     - Medium
+     - The DMA holds the read beats in flight of every descriptor but the
+       oldest under a cap that follows the measured round trip, so the
+       memory never holds much more than the round trip needs.
+     - ``top_perf_tiled``, ``dma_read_cap``, the read-cap assertions of
+       ``dv_dma_ld_checker``
+     - Runs
+   * - 29
+     - A GEMM storing its results to system memory at a 400-cycle write
+       latency was bound by its stores, because the writer kept 16 stores
+       in flight and took a burst only every second cycle.
+     - Medium
+     - The writer keeps up to 512 stores in flight, tracks their addresses
+       as runs in a 32-entry table and reloads its AW/W register in the
+       cycle it is taken.
+     - ``array_out_mem_rate``
+     - Runs
+   * - 30
+     - A store error on an early row of a descriptor with more than 2,048
+       later stores retired as clean, because the 12-bit difference of the
+       write numbers wrapped.
+     - High
+     - The writer stops issuing once 1,024 writes are ahead of the oldest
+       waiting descriptor, and a held error's number is kept within 1,536
+       of the issued stores, so every difference stays below 2,048.
+     - ``array_out_mem_writer`` (``long_store_error``,
+       ``sequence_stall``)
+     - Runs
+   * - 31
+     - A read cap set from the shortest recent round trip sinks to its
+       floor of 64 beats when the memory latency varies from burst to burst
+       (0 to 400 cycles), and loads fall to 0.33 to 0.45 beats per cycle.
+     - High
+     - The oldest descriptor in flight reads uncapped, and the cap of the
+       others follows the mid-point of the shortest and longest of eight
+       timed trips, whose backlog settles near 128 beats.
+     - ``dma_latency_spread``, ``dma_read_cap``, ``top_perf_tiled``
+     - Runs
+   * - 32
+     - The depthwise channel offset, a multiply of the channel group by
+       the block size, sat in front of every lane's tile address, and the
+       full-size synthesis missed 2.5 ns by 16.2 ps there.
+     - Medium
+     - The offsets are registered together with the channel.
+     - ``make synth`` (+8.4 ps), ``array_dwconv``, ``array_dwconv_bf16``,
+       ``top_dwconv``
+     - Runs; ``make synth`` outside CI
