@@ -141,3 +141,23 @@ dma_latency_spread_FILES := $(DMA_TEST_FILES)
 dma_latency_spread_MODULE := test_dma_latency
 dma_latency_spread_DIR := dv/tests/dma
 dma_latency_spread_SEED := 43
+
+# Round trips past the trip timer's range
+TESTS += dma_long_trip
+dma_long_trip_KIND := cocotb
+dma_long_trip_TOP := dv_dma_tb
+dma_long_trip_FILES := $(DMA_TEST_FILES)
+dma_long_trip_MODULE := test_dma_corners
+dma_long_trip_DIR := dv/tests/dma
+dma_long_trip_TESTCASE := \.long_trip$$
+dma_long_trip_SEED := 44
+
+# A descriptor offered at every cycle around a read error
+TESTS += dma_error_take
+dma_error_take_KIND := cocotb
+dma_error_take_TOP := dv_dma_tb
+dma_error_take_FILES := $(DMA_TEST_FILES)
+dma_error_take_MODULE := test_dma_corners
+dma_error_take_DIR := dv/tests/dma
+dma_error_take_TESTCASE := \.error_meets_take$$
+dma_error_take_SEED := 45
