@@ -138,11 +138,12 @@ after its last scratchpad write is committed, the done of a store after its
 last B response.
 
 On an SLVERR or DECERR response the DMA issues no further burst of that
-descriptor or of any later one, and it takes no new descriptor. Earlier
-descriptors still complete and report done. Once every burst of the failing
-descriptor is back, it reports done with ``error`` set, the code and, as
-``fault_addr``, the first byte address of the burst that failed (the AR or
-AW address). When several of its bursts fail, the first response to arrive
+descriptor or of any later one, and it takes no new descriptor. A
+descriptor taken in the cycle that the error reaches the descriptor slots
+counts as a later one. Earlier descriptors still complete and report done.
+Once every burst of the failing descriptor is back, it reports done with
+``error`` set, the code and, as ``fault_addr``, the first byte address of
+the burst that failed (the AR or AW address). When several of its bursts fail, the first response to arrive
 decides. Bursts of later descriptors that are already out are drained.
 
 ============================= ======= ==========================================

@@ -131,7 +131,10 @@ module dv_dma_slots
       if (ld_err_take || st_err_take || abort) begin
         halt_q <= 1'b1;
       end
-      kill_q <= (kill_q | (kill_set & alloc_q)) & ~(retire_head ? (DMA_SLOTS'(1) << head_q) : '0);
+      // Kill a descriptor taken in the cycle of an error too, since it is younger than the
+      // failing one and halt_q only stops the next take
+      kill_q <= (kill_q | (kill_set & (alloc_q | (alloc_valid ? (DMA_SLOTS'(1) << tail_q) : '0)))) &
+          ~(retire_head ? (DMA_SLOTS'(1) << head_q) : '0);
       for (int i = 0; i < DMA_SLOTS; i++) begin
         if (alloc_valid && (tail_q == DMA_SLOT_W'(i))) begin
           alloc_q[i]  <= 1'b1;
