@@ -94,7 +94,9 @@ the shortest and the longest trip of each group of eight, and after the
 eighth it sets the cap 64 beats above the mid-point of the two. The first
 trip after reset sets the cap to the trip plus 64 at once. The cap is 512
 beats after reset and stays between 64 and 512, so a burst always fits once
-the reads before it are back.
+the reads before it are back. A trip is timed up to 1,023 cycles and
+counts as 1,023 when it takes longer, so trips of 448 cycles or more give
+the cap of 512.
 
 The cap keeps the memory from holding many more ready bursts than it needs
 to keep the R channel busy. A memory can return ready bursts of different
