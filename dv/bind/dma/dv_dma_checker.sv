@@ -191,6 +191,22 @@ module dv_dma_checker
   a_no_take_under_abort :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_dma_abort |-> !dma_cmd_cmd_ready);
 
+  // Report nothing after an error done until the abort
+  logic error_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_done_q <= 1'b0;
+    end else if (cmd_dma_abort) begin
+      error_done_q <= 1'b0;
+    end else if (dma_cmd_done_valid && dma_cmd_done.error) begin
+      error_done_q <= 1'b1;
+    end
+  end
+
+  a_no_done_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) error_done_q |-> !dma_cmd_done_valid);
+
   // Report idle only with nothing held or in flight
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
