@@ -1,4 +1,4 @@
-"""DMA corner cases: round trips past the trip timer, and a descriptor taken as an error is taken"""
+"""DMA corner tests: trips past the trip timer, and a descriptor taken as an error arrives"""
 
 import os
 import random
@@ -55,13 +55,13 @@ async def long_trip(dut):
     defined = expect.compare(f"latency {LONG_LATENCY}")
     say(dut, f"{count} loads done in {bench.cycle - start} cycles, {defined} defined scratchpad bytes match the model")
 
-    # Check every timed trip ran the timer to its top, and that more than one group of trips ended
+    # Check every timed trip ran the timer to its top, and that a group of eight trips ended
     trips = [trip for _, trip in memory.trips]
     assert min(trips) > TRIP_TIMER_MAX, f"shortest trip {min(trips)} cycles, within the trip timer"
     assert bench.cycle - start > 9 * LONG_LATENCY, f"stream ended after {bench.cycle - start} cycles, before a group of trips"
 
     # Check the cap stayed at its largest value. A timer that wrapped would time these trips at
-    # about 80 cycles and hold the younger descriptors' beats near 200.
+    # about 80 cycles, which gives a cap near 150.
     entries = memory.ar_beats
     late = entries[len(entries) // 4:]
     settled = [beats for _, beats, alone in late if not alone]
