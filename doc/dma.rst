@@ -94,7 +94,9 @@ the shortest and the longest trip of each group of eight, and after the
 eighth it sets the cap 64 beats above the mid-point of the two. The first
 trip after reset sets the cap to the trip plus 64 at once. The cap is 512
 beats after reset and stays between 64 and 512, so a burst always fits once
-the reads before it are back.
+the reads before it are back. A trip is timed up to 1,023 cycles and
+counts as 1,023 when it takes longer, so trips of 448 cycles or more give
+the cap of 512.
 
 The cap keeps the memory from holding many more ready bursts than it needs
 to keep the R channel busy. A memory can return ready bursts of different
@@ -138,11 +140,12 @@ after its last scratchpad write is committed, the done of a store after its
 last B response.
 
 On an SLVERR or DECERR response the DMA issues no further burst of that
-descriptor or of any later one, and it takes no new descriptor. Earlier
-descriptors still complete and report done. Once every burst of the failing
-descriptor is back, it reports done with ``error`` set, the code and, as
-``fault_addr``, the first byte address of the burst that failed (the AR or
-AW address). When several of its bursts fail, the first response to arrive
+descriptor or of any later one, and it takes no new descriptor. A
+descriptor taken in the cycle that the error reaches the descriptor slots
+counts as a later one. Earlier descriptors still complete and report done.
+Once every burst of the failing descriptor is back, it reports done with
+``error`` set, the code and, as ``fault_addr``, the first byte address of
+the burst that failed (the AR or AW address). When several of its bursts fail, the first response to arrive
 decides. Bursts of later descriptors that are already out are drained.
 
 ============================= ======= ==========================================
