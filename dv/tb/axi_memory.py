@@ -63,6 +63,11 @@ class MemoryConfig:
     def stalls(cls, probability, **kwargs):
         return cls(ar_stall=probability, r_stall=probability, aw_stall=probability, w_stall=probability, b_stall=probability, **kwargs)
 
+    @classmethod
+    def drawn_stalls(cls, stall, **kwargs):
+        """A timing whose AR, R, AW, W and B stalls are drawn from stall() in that order, after the other fields."""
+        return cls(ar_stall=stall(), r_stall=stall(), aw_stall=stall(), w_stall=stall(), b_stall=stall(), **kwargs)
+
 
 @dataclass
 class Burst:

@@ -146,24 +146,36 @@ class JobGenerator:
         spm_plane = rows * spm_row + self.randint(0, 70)
         mem_row = self.pick([nbytes + self.randint(0, 200), max(1, nbytes // 2)])
         mem_plane = rows * mem_row + self.randint(0, 300)
+        load = self.load_3d(task, nbytes, rows, planes, mem_row, spm_row, mem_plane, spm_plane, sems[0])
+        task.descs.append(wait(enc.QUEUE_DMA, sems[0], 1))
+        self.store_back(task, load)
+        task.label = f"DMA {planes}x{rows}x{nbytes} spm 0x{load.spm_addr:x} mem 0x{load.mem_addr:x}"
+        return task
+
+    def load_3d(self, task, nbytes, rows, planes, mem_row, spm_row, mem_plane, spm_plane, sem, slack=32):
+        """A 3D load of random bytes from an unaligned source, placed 0 to slack - 1 bytes into a fresh scratchpad range."""
         src_span = (planes - 1) * mem_plane + (rows - 1) * mem_row + nbytes
         spm_span = (planes - 1) * spm_plane + (rows - 1) * spm_row + nbytes
         src = self.mem.take(src_span + 128, 64) + self.randint(0, 63)
         self.env.load(self.model, src, bytes(self.garbage(src_span)))
-        spm_addr = self.spm.take(spm_span + GAP, 1) + self.randint(0, 31)
-        self.spm.next += 32
-        load = dma_load(src, spm_addr, nbytes, rows, planes, mem_row, spm_row, mem_plane, spm_plane, sem=sems[0])
+        spm_addr = self.spm.take(spm_span + GAP, 1) + self.randint(0, slack - 1)
+        self.spm.next += slack
+        load = dma_load(src, spm_addr, nbytes, rows, planes, mem_row, spm_row, mem_plane, spm_plane, sem=sem)
         task.descs.append(load)
         task.loads.append(load)
-        task.descs.append(wait(enc.QUEUE_DMA, sems[0], 1))
-        dst_row = nbytes + self.randint(0, 100)
-        dst_plane = rows * dst_row + self.randint(0, 200)
-        dst = self.dest.take((planes - 1) * dst_plane + (rows - 1) * dst_row + nbytes + 128, 64) + self.randint(0, 63)
-        store = dma_store(spm_addr, dst, nbytes, rows, planes, dst_row, spm_row, dst_plane, spm_plane)
+        return load
+
+    def store_back(self, task, load):
+        """A 3D store of what a load brought in, to an unaligned destination with strides of its own."""
+        dst_row = load.bytes + self.randint(0, 100)
+        dst_plane = load.rows * dst_row + self.randint(0, 200)
+        span = (load.planes - 1) * dst_plane + (load.rows - 1) * dst_row + load.bytes
+        dst = self.dest.take(span + 128, 64) + self.randint(0, 63)
+        store = dma_store(load.spm_addr, dst, load.bytes, load.rows, load.planes, dst_row, load.spm_row_stride, dst_plane,
+                          load.spm_plane_stride)
         task.descs.append(store)
         task.stores.append(store)
-        task.label = f"DMA {planes}x{rows}x{nbytes} spm 0x{spm_addr:x} mem 0x{src:x}"
-        return task
+        return store
 
     def bf16_codes(self, rows, k):
         values = self.rng.standard_normal((rows, k)).astype(np.float32)
@@ -503,6 +515,11 @@ class JobGenerator:
         if self.coin(0.2):
             body.insert(self.randint(0, len(body)), wait(self.randint(0, 2), self.randint(0, 7), 0))
             notes.append("WAIT of count 0")
+        self.place_fault(fault, tasks, body, notes, record_addr, spare)
+        return body, notes, fault == "watchdog"
+
+    def place_fault(self, fault, tasks, body, notes, record_addr, spare=None):
+        """Put a fault on one of the tasks' loads or stores, their result stores or the record, or into the body."""
         resp = self.pick([RESP_SLVERR, RESP_DECERR])
         resp_name = "SLVERR" if resp == RESP_SLVERR else "DECERR"
         loads = [load for task in tasks for load in task.loads]
@@ -530,7 +547,6 @@ class JobGenerator:
             queue = self.randint(0, 2)
             body.insert(self.randint(0, len(body)), wait(queue, spare, 1))
             notes.append(f"WAIT of the {('DMA', 'array', 'VQ')[queue]} queue on semaphore {spare} that nothing signals")
-        return body, notes, fault == "watchdog"
 
     def merge(self, tasks):
         """Interleave the tasks' descriptors at random, keeping each task's order."""

@@ -22,8 +22,8 @@ from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MEMORY_BYTES, MemoryConfig
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.random_jobs import Features, JobGenerator, Task, words
-from tb.sem_monitor import SemMonitor
-from test_top import check_abort_reported, record_addr
+from tb.rounds import run_rounds
+from test_top import RECORDS, check_abort_reported, record_addr
 from test_top_ext import ConvCase, check_gemm_bound, clean_job, garbage, legal_conv, read_fp32
 from test_top_training import BF16_NAN, Bf16, bf16_gemm, check_drain, conv_to_memory, new_model, pad_to
 
@@ -564,48 +564,14 @@ async def training_focus(dut):
     env = Env(dut)
     await env.start()
     expect(env.training == 1, "this test needs the training build")
-    log = dut._log
     rng = np.random.default_rng(env.seed)
     features = Features(training=True, transpose=True, conv_out_mem=True, errors=0.35, watchdog=False)
     rounds, jobs = int(os.environ.get("NPU_FOCUS_ROUNDS", 3)), int(os.environ.get("NPU_FOCUS_JOBS", 10))
-    monitor = SemMonitor(env)
-    monitor.start()
-    started = time.monotonic()
-    job_id = 1
-    kinds = {}
-    for number in range(rounds):
-        config = focus_config(rng)
-        if number:
-            await env.reset()
-            env.mem.mem.clear()
-            env.mem.errors.clear()
-            env.irq_seen = 0
-            env.driver = None
-        env.configure(config)
-        log.info("round %d: %s", number, config)
-        model = env.new_model(strict=False)
-        generator = TrainingFocus(env, model, rng, features, SOURCE + number * 0x1000_0000, DEST + number * 0x1000_0000)
-        ring = enc.Ring(RING_BASE, 256)
-        ring.head = ring.tail = int(rng.integers(0, 256))
-        bodies = []
-        for _ in range(jobs):
-            body, notes, _ = generator.job(job_id, record_addr(job_id))
-            ring.add_job(job_id, body, record_addr(job_id), seed=int(rng.integers(0, 1 << 32)), irq=int(rng.random() < 0.5))
-            bodies.append((job_id, body))
-            log.info("job %d (%d descriptors): %s", job_id, len(body) + 2, "; ".join(notes))
-            for note in notes:
-                for kind in ("^T", "CONV", "out=mem", "axis 1", "on the result stores"):
-                    kinds[kind] = kinds.get(kind, 0) + (kind in note)
-            job_id += 1
-        monitor.begin(bodies, True, env.spm_bytes, env.rows, env.cols)
-        begin = env.cycle()
-        results = await env.run(ring, model, pieces=bool(rng.random() < 0.5), use_irq=bool(rng.random() < 0.5), max_cycles=80_000 * jobs)
-        outcomes = [(result.job_id, result.status, f"0x{result.error:02x}", result.index) for result in results]
-        log.info("round %d: %d cycles, outcomes (job, status, error, index) %s", number, env.cycle() - begin, outcomes)
-        expect(len(results) == jobs, f"the model finished {len(results)} of {jobs} jobs")
-        expect(not monitor.violations, f"semaphore invariant broken: {'; '.join(monitor.violations[:4])}")
-        log.info("round %d: %s; %.0f s so far", number, monitor.report(), time.monotonic() - started)
-    expect(monitor.checked, "the semaphore monitor saw no scratchpad request")
-    monitor.stop()
-    log.info("drawn: %s", ", ".join(f"{count} {kind}" for kind, count in kinds.items()))
+    make_generator = lambda env, model, rng, source, dest: TrainingFocus(env, model, rng, features, source, dest)
+    notes = await run_rounds(env, rng, make_generator, focus_config, rounds, jobs, RING_BASE, 256, RECORDS, SOURCE, DEST,
+                             max_cycles=80_000 * jobs)
+
+    # Count what the streams drew
+    kinds = {kind: sum(kind in note for job in notes for note in job) for kind in ("^T", "CONV", "out=mem", "axis 1", "on the result stores")}
+    dut._log.info("drawn: %s", ", ".join(f"{count} {kind}" for kind, count in kinds.items()))
     expect(kinds["^T"] and kinds["out=mem"], f"the streams drew no transposed GEMM or no store to memory: {kinds}")
