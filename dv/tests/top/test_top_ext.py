@@ -855,6 +855,32 @@ def clean_job(env, model, rng, number):
     return stage.loads + [wait(enc.QUEUE_DMA, 1, 1), store]
 
 
+async def refuse_each(env, model, ring, rng, rejects, first_job, max_cycles, start=False, pieces=False):
+    """Run each (label, descriptor, error) inside a clean job, then a clean job of its own; returns the model's results.
+
+    The descriptor goes between the clean job's load and store, so the job
+    must abort at index 2 with the error, and the job after it must finish
+    OK. With start the ring is started, otherwise the jobs are posted to the
+    running ring.
+    """
+    job_id = first_job
+    for number, (label, desc, _) in enumerate(rejects):
+        body = clean_job(env, model, rng, 2 * number)
+        ring.add_job(job_id, body[:1] + [desc] + body[1:], record_addr(job_id))
+        ring.add_job(job_id + 1, clean_job(env, model, rng, 2 * number + 1), record_addr(job_id + 1), irq=1)
+        env.log.info("job %d: %s, then clean job %d", job_id, label, job_id + 1)
+        job_id += 2
+    run = env.run if start else env.run_more
+    results = await run(ring, model, pieces=pieces, use_irq=True, max_cycles=max_cycles)
+
+    # Check each refusal and the clean job behind it
+    for number, (label, _, error) in enumerate(rejects):
+        bad, good = results[2 * number], results[2 * number + 1]
+        expect((bad.status, bad.error, bad.index) == (STATUS_ABORTED, error, 2), f"{label}: model outcome {bad.outcomes()}")
+        expect(good.status == STATUS_OK, f"the job after {label} does not finish OK in the model")
+    return results
+
+
 def legal_gemm(**fields):
     base = dict(fmt_a=2, fmt_b=2, m=4, n=2, k=32, a_addr=0x0, a_scale_addr=0x100, b_addr=0x200, b_scale_addr=0x300, out_addr=0x400,
                 a_pitch=32, b_pitch=32, out_pitch=32, a_scale_pitch=1, b_scale_pitch=1)
@@ -895,19 +921,8 @@ async def inference_rejects(dut):
     rng = np.random.default_rng(env.seed)
     model = env.new_model()
     ring = enc.Ring(RING_BASE, 128)
-    job_id = 60
-    for number, (label, desc) in enumerate(REJECTED):
-        # Put a clean load ahead of the illegal descriptor, and a store behind it
-        body = clean_job(env, model, rng, 2 * number)
-        ring.add_job(job_id, body[:1] + [desc] + body[1:], record_addr(job_id))
-        ring.add_job(job_id + 1, clean_job(env, model, rng, 2 * number + 1), record_addr(job_id + 1), irq=1)
-        dut._log.info("job %d: %s, then clean job %d", job_id, label, job_id + 1)
-        job_id += 2
-    results = await env.run(ring, model, pieces=True, use_irq=True, max_cycles=200_000)
-    for number, (label, _) in enumerate(REJECTED):
-        bad, good = results[2 * number], results[2 * number + 1]
-        expect((bad.status, bad.error, bad.index) == (STATUS_ABORTED, ERR_TRAINING, 2), f"{label}: model outcome {bad.outcomes()}")
-        expect(good.status == STATUS_OK, f"the job after {label} does not finish OK in the model")
+    rejects = [(label, desc, ERR_TRAINING) for label, desc in REJECTED]
+    await refuse_each(env, model, ring, rng, rejects, 60, max_cycles=200_000, start=True, pieces=True)
     await check_abort_reported(env, model, ERR_TRAINING)
     dut._log.info("%d training features rejected with ERR_TRAINING, each followed by a clean job", len(REJECTED))
 

@@ -24,8 +24,8 @@ from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.random_jobs import Features, JobGenerator, Task, words
 from tb.rounds import run_rounds
 from test_top import RECORDS, check_abort_reported, record_addr
-from test_top_ext import ConvCase, check_gemm_bound, clean_job, garbage, legal_conv, read_fp32
-from test_top_training import BF16_NAN, Bf16, bf16_gemm, check_drain, conv_to_memory, new_model, pad_to
+from test_top_ext import ConvCase, check_gemm_bound, clean_job, garbage, legal_conv, read_fp32, refuse_each
+from test_top_training import BF16_NAN, Bf16, bf16_gemm, check_drain, conv_to_memory, pad_to, start_training
 
 RING_BASE = 0x0001_0000
 SOURCE = 0x8000_0000
@@ -186,12 +186,8 @@ def limit_rejects(env):
 @cocotb.test()
 async def transpose_limits(dut):
     """Transposed operands and convolution results in memory at and one past each legality boundary."""
-    env = Env(dut, config=SETTINGS["limits"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
+    env, rng, model = await start_training(dut, SETTINGS["limits"])
     started = time.monotonic()
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
     ring = enc.Ring(RING_BASE, 512)
 
     # Run the legal ones at the boundary
@@ -251,18 +247,7 @@ async def transpose_limits(dut):
 
     # Refuse the ones past each boundary, each followed by a clean job
     rejects = limit_rejects(env)
-    job_id = 340
-    for number, (label, desc, _) in enumerate(rejects):
-        body = clean_job(env, model, rng, 2 * number)
-        ring.add_job(job_id, body[:1] + [desc] + body[1:], record_addr(job_id))
-        ring.add_job(job_id + 1, clean_job(env, model, rng, 2 * number + 1), record_addr(job_id + 1), irq=1)
-        dut._log.info("job %d: %s, then clean job %d", job_id, label, job_id + 1)
-        job_id += 2
-    results = await env.run_more(ring, model, use_irq=True, max_cycles=40_000)
-    for number, (label, _, error) in enumerate(rejects):
-        bad, good = results[2 * number], results[2 * number + 1]
-        expect((bad.status, bad.error, bad.index) == (STATUS_ABORTED, error, 2), f"{label}: model outcome {bad.outcomes()}")
-        expect(good.status == STATUS_OK, f"the job after {label} does not finish OK in the model")
+    await refuse_each(env, model, ring, rng, rejects, 340, max_cycles=40_000)
     drain = [hex(burst.addr) for burst in env.mem.writes if burst.ident == 33 and burst.addr >= TOP - 4096]
     expect(len(drain) == 2 * 16 * -(-8 // env.cols), f"{len(drain)} result bursts near 2^64, only the two legal convolutions may store there")
     dut._log.info("%d legal boundary GEMMs with %d outputs within the bound, %d descriptors refused, %.0f s", len(cases), total, len(rejects),
@@ -359,11 +344,7 @@ async def conv_store_retire(dut):
     result burst must still abort the job, which an early retirement would
     have reported as done.
     """
-    env = Env(dut, config=SETTINGS["retire"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
+    env, rng, model = await start_training(dut, SETTINGS["retire"])
     ring = enc.Ring(RING_BASE, 128)
     cases = []
     for number, spec in enumerate(RETIRE_CASES):
@@ -421,11 +402,7 @@ FAULT_PLANS = (
 @cocotb.test()
 async def conv_store_faults(dut):
     """DECERR on a CONV and SLVERR on a DWCONV result store in mid-store, each followed by a convolution to memory that must be right."""
-    env = Env(dut, config=SETTINGS["faults"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
+    env, rng, model = await start_training(dut, SETTINGS["faults"])
     ring = enc.Ring(RING_BASE, 64)
     plans = []
     for number, (spec, resp, follow_spec) in enumerate(FAULT_PLANS):

@@ -38,6 +38,7 @@ from test_top_ext import (
     legal_conv,
     place_rows,
     read_fp32,
+    refuse_each,
     words,
 )
 
@@ -66,6 +67,14 @@ def expect(condition, text):
 def new_model(env):
     """A model with the build's array size, which orders the result stores of out=mem tiles."""
     return Npu(training=bool(env.training), spm_bytes=env.spm_bytes, rows=env.rows, cols=env.cols)
+
+
+async def start_training(dut, config):
+    """The started testbench of the training build, a random generator on its seed and a model."""
+    env = Env(dut, config=config)
+    await env.start()
+    expect(env.training == 1, "this test needs the training build")
+    return env, np.random.default_rng(env.seed), new_model(env)
 
 
 def pad_to(values, multiple):
@@ -246,12 +255,8 @@ def transposed_rejects(env):
 @cocotb.test()
 async def transpose(dut):
     """BF16 GEMMs with A, B and both transposed, M, N and K off the tile and group sizes, then the transpose legality rules."""
-    env = Env(dut, config=SETTINGS["transpose"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
+    env, rng, model = await start_training(dut, SETTINGS["transpose"])
     started = time.monotonic()
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
     ring = enc.Ring(RING_BASE, 256)
     cases = []
     for number, spec in enumerate(TRANSPOSE_CASES):
@@ -269,18 +274,7 @@ async def transpose(dut):
 
     # Refuse the illegal ones, each followed by a clean job
     rejects = transposed_rejects(env)
-    job_id = 120
-    for number, (label, desc, _) in enumerate(rejects):
-        body = clean_job(env, model, rng, 2 * number)
-        ring.add_job(job_id, body[:1] + [desc] + body[1:], record_addr(job_id))
-        ring.add_job(job_id + 1, clean_job(env, model, rng, 2 * number + 1), record_addr(job_id + 1), irq=1)
-        dut._log.info("job %d: %s, then clean job %d", job_id, label, job_id + 1)
-        job_id += 2
-    results = await env.run_more(ring, model, use_irq=True, max_cycles=20_000)
-    for number, (label, _, error) in enumerate(rejects):
-        bad, good = results[2 * number], results[2 * number + 1]
-        expect((bad.status, bad.error, bad.index) == (STATUS_ABORTED, error, 2), f"{label}: model outcome {bad.outcomes()}")
-        expect(good.status == STATUS_OK, f"the job after {label} does not finish OK in the model")
+    await refuse_each(env, model, ring, rng, rejects, 120, max_cycles=20_000)
     await check_abort_reported(env, model, rejects[0][2])
 
     # Abort a job while its long transposed GEMM runs, then run the same shape in the next job
@@ -589,12 +583,8 @@ BF16_CONV_CASES = (
 @cocotb.test()
 async def conv_out_mem(dut):
     """CONV 3x3 stride 2 pad 1 with bottom and right padding and DWCONV 5x5 storing FP32 to system memory."""
-    env = Env(dut, config=SETTINGS["conv"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
+    env, rng, model = await start_training(dut, SETTINGS["conv"])
     started = time.monotonic()
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
     ring = enc.Ring(RING_BASE, 128)
     cases = []
     specs = [(spec, False) for spec in CONV_MEM_CASES] + [(spec, True) for spec in DWCONV_MEM_CASES]
@@ -615,11 +605,7 @@ async def conv_out_mem(dut):
 @cocotb.test()
 async def bf16_conv(dut):
     """BF16 CONV 3x3 stride 2 and DWCONV 5x5, to the scratchpad and to system memory, with NaN codes past C_in."""
-    env = Env(dut, config=SETTINGS["conv"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
+    env, rng, model = await start_training(dut, SETTINGS["conv"])
     ring = enc.Ring(RING_BASE, 64)
     cases = []
     for number, (spec, depthwise, to_memory) in enumerate(BF16_CONV_CASES):
@@ -639,11 +625,7 @@ async def bf16_conv(dut):
 @cocotb.test()
 async def conv_store_error(dut):
     """SLVERR and DECERR on result stores of a CONV and a DWCONV in mid-store, each followed by a clean job."""
-    env = Env(dut, config=SETTINGS["errors"])
-    await env.start()
-    expect(env.training == 1, "this test needs the training build")
-    rng = np.random.default_rng(env.seed)
-    model = new_model(env)
+    env, rng, model = await start_training(dut, SETTINGS["errors"])
     ring = enc.Ring(RING_BASE, 128)
     plans = (
         (CONV_MEM_CASES[0], False, RESP_SLVERR, ERR_OUT_WR_SLVERR),
@@ -688,24 +670,13 @@ async def training_rejects(dut):
     base = dict(m=8, n=4, k=32, a_addr=0, b_addr=0x1000, out_addr=0x2000, a_pitch=32, b_pitch=64, out_pitch=32, a_scale_addr=0x3000,
                 b_scale_addr=0x3100, a_scale_pitch=1, b_scale_pitch=1)
     rejected = (
-        ("GEMM BF16 with A transposed", enc.Gemm(**(base | dict(fmt_a=6, fmt_b=6, trans_a=1)))),
-        ("GEMM E4M3 with B transposed, ahead of the format error", enc.Gemm(**(base | dict(fmt_a=2, fmt_b=2, trans_b=1)))),
-        ("GEMM MXINT8 with both transposed", enc.Gemm(**(base | dict(fmt_a=0, fmt_b=0, trans_a=1, trans_b=1)))),
-        ("CONV to system memory", legal_conv(enc.Conv, out_kind=1, out_mem_addr=DEST + 0x40000)),
-        ("DWCONV to system memory", legal_conv(enc.DwConv, out_kind=1, out_mem_addr=DEST + 0x48000)),
+        ("GEMM BF16 with A transposed", enc.Gemm(**(base | dict(fmt_a=6, fmt_b=6, trans_a=1))), ERR_TRAINING),
+        ("GEMM E4M3 with B transposed, ahead of the format error", enc.Gemm(**(base | dict(fmt_a=2, fmt_b=2, trans_b=1))), ERR_TRAINING),
+        ("GEMM MXINT8 with both transposed", enc.Gemm(**(base | dict(fmt_a=0, fmt_b=0, trans_a=1, trans_b=1))), ERR_TRAINING),
+        ("CONV to system memory", legal_conv(enc.Conv, out_kind=1, out_mem_addr=DEST + 0x40000), ERR_TRAINING),
+        ("DWCONV to system memory", legal_conv(enc.DwConv, out_kind=1, out_mem_addr=DEST + 0x48000), ERR_TRAINING),
     )
-    job_id = 160
-    for number, (label, desc) in enumerate(rejected):
-        body = clean_job(env, model, rng, 2 * number)
-        ring.add_job(job_id, body[:1] + [desc] + body[1:], record_addr(job_id))
-        ring.add_job(job_id + 1, clean_job(env, model, rng, 2 * number + 1), record_addr(job_id + 1), irq=1)
-        dut._log.info("job %d: %s, then clean job %d", job_id, label, job_id + 1)
-        job_id += 2
-    results = await env.run(ring, model, pieces=True, use_irq=True, max_cycles=30_000)
-    for number, (label, _) in enumerate(rejected):
-        bad, good = results[2 * number], results[2 * number + 1]
-        expect((bad.status, bad.error, bad.index) == (STATUS_ABORTED, ERR_TRAINING, 2), f"{label}: model outcome {bad.outcomes()}")
-        expect(good.status == STATUS_OK, f"the job after {label} does not finish OK in the model")
+    await refuse_each(env, model, ring, rng, rejected, 160, max_cycles=30_000, start=True, pieces=True)
     drain = [hex(burst.addr) for burst in env.mem.writes if burst.ident == 33]
     expect(not drain, f"result stores on write ID 33 in the inference build at {drain[:8]}")
     await check_abort_reported(env, model, ERR_TRAINING)
