@@ -88,6 +88,8 @@ $(eval $(call top_module_test,top_abort_result_rows,abort_result_rows,148,1,test
 $(eval $(call top_module_test,top_transpose_limits,transpose_limits,151,1,test_top_train2))
 $(eval $(call top_module_test,top_conv_store_retire,conv_store_retire,152,1,test_top_train2))
 $(eval $(call top_module_test,top_conv_store_faults,conv_store_faults,153,1,test_top_train2))
+# Eight GEMMs to memory back to back, four of them waiting for B responses 3,000 cycles late
+$(eval $(call top_module_test,top_retire_queue,retire_queue,154,1,test_top_train2))
 # Random streams weighted towards the training features, with the semaphore monitor
 $(eval $(call top_module_test,top_training_focus_1,training_focus,241,1,test_top_train2))
 $(eval $(call top_module_test,top_training_focus_2,training_focus,242,1,test_top_train2))

@@ -21,10 +21,11 @@ from model.errors import (
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MEMORY_BYTES, MemoryConfig
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
+from tb.operands import make_operand
 from tb.random_jobs import Features, JobGenerator, Task, words
 from tb.rounds import run_rounds
 from test_top import RECORDS, check_abort_reported, record_addr
-from test_top_ext import ConvCase, check_gemm_bound, clean_job, garbage, legal_conv, read_fp32, refuse_each
+from test_top_ext import ConvCase, Stage, check_gemm_bound, clean_job, garbage, legal_conv, read_fp32, refuse_each
 from test_top_training import BF16_NAN, Bf16, bf16_gemm, check_drain, conv_to_memory, pad_to, start_training
 
 RING_BASE = 0x0001_0000
@@ -37,6 +38,9 @@ SETTINGS = {
     "retire": MemoryConfig(read_latency=30, read_jitter=10, write_latency=700, ar_stall=0.1, r_stall=0.1, aw_stall=0.2, w_stall=0.2,
                            b_stall=0.4),
     "faults": MemoryConfig.stalls(0.3, read_latency=100, read_jitter=60, write_latency=120, in_order=False),
+    # B is never paused, so the cycle a B response is logged is the cycle it is taken
+    "queue": MemoryConfig(read_latency=60, read_jitter=30, write_latency=3000, in_order=False, ar_stall=0.1, r_stall=0.1, aw_stall=0.1,
+                          w_stall=0.1),
 }
 
 
@@ -428,6 +432,165 @@ async def conv_store_faults(dut):
         dut._log.info("%s: record 0x%02x at 0x%x; the next job's %d outputs are within the onnxruntime bound", fault.label(), code, fault.fault,
                       checked)
     await check_abort_reported(env, model, ERR_OUT_WR_DECERR)
+
+
+# Array descriptors waiting for the B responses of their result stores
+
+
+class QueuedGemm:
+    """A GEMM of freshly loaded operands that stores FP32 to system memory and signals semaphore 2."""
+
+    def __init__(self, stage, rng, fmt_a, fmt_b, m, n, k, panel):
+        self.fmt_a, self.fmt_b, self.m, self.n, self.k, self.panel = fmt_a, fmt_b, m, n, k, panel
+        self.label = f"GEMM {fm.FORMAT_NAMES[fmt_a]} x {fm.FORMAT_NAMES[fmt_b]} M={m} N={n} K={k} panel {panel}"
+        placed = []
+        for fmt, rows in ((fmt_a, m), (fmt_b, n)):
+            if fmt == fm.FMT_BF16:
+                operand = Bf16.random(rng, rows, k)
+                image, pitch = operand.image(rng, False)
+                placed.append((pad_to(operand.values, 4), stage.put(image), pitch, 0, 0))
+            else:
+                operand = make_operand(rng, fmt, rows, k)
+                addr = stage.put(operand.element_bytes())
+                placed.append((operand.values(), addr, operand.pitch, stage.put(operand.scale_bytes(), align=1), operand.blocks))
+        (self.a, a_addr, a_pitch, a_scale, a_scale_pitch), (self.b, b_addr, b_pitch, b_scale, b_scale_pitch) = placed
+        self.out_pitch = words(4 * n)
+        self.span = m * self.out_pitch
+        self.size = (m - 1) * self.out_pitch + 4 * n
+        self.mem_at = stage.dest.take(self.span, 64)
+        self.desc = enc.Gemm(fmt_a=fmt_a, fmt_b=fmt_b, out_kind=enc.OUT_MEM, panel=panel, m=m, n=n, k=k, a_addr=a_addr, a_scale_addr=a_scale,
+                             b_addr=b_addr, b_scale_addr=b_scale, out_addr=stage.take(self.span), a_pitch=a_pitch, b_pitch=b_pitch,
+                             out_pitch=self.out_pitch, a_scale_pitch=a_scale_pitch, b_scale_pitch=b_scale_pitch, out_mem_addr=self.mem_at,
+                             **enc.signal_fields(2))
+
+        # Read the result back once the GEMM has retired, and store the copy
+        copy = stage.take(self.size)
+        self.copy_at = stage.dest.take(self.size + 64, 64)
+        self.read_back = [wait(enc.QUEUE_DMA, 2, 1), dma_load(self.mem_at, copy, self.size)]
+        self.store = dma_store(copy, self.copy_at, self.size)
+
+    def rows(self, env):
+        """Address of every result row in store order."""
+        order = model_gemm.tile_rows(self.m, self.n, self.panel, env.rows, env.cols)
+        return [self.mem_at + row * self.out_pitch + 4 * first for row, first, _ in order]
+
+    def accepts(self, env):
+        """AW cycle of every result row, by address."""
+        return {burst.addr: burst.accept for burst in env.mem.writes if burst.ident == 33 and self.mem_at <= burst.addr < self.mem_at + self.span}
+
+    def last_b(self, env):
+        return max(b_cycles(env, self.mem_at, self.mem_at + self.span))
+
+    def check(self, env):
+        """Every output within the bound, one burst per tile row, and the copy read back after the last B response."""
+        result = read_fp32(env, self.mem_at, self.m, self.n, self.out_pitch)
+        checked = check_every(self.label, self.fmt_a, self.fmt_b, result, self.a, self.b)
+        check_drain(env, self.label, self.mem_at, self.out_pitch, self.m, self.n, self.panel)
+        read, last_b = first_read(env, self.mem_at, self.mem_at + self.size), self.last_b(env)
+        expect(read is not None and read > last_b, f"{self.label}: result read back at cycle {read}, before its last B at {last_b}")
+        copy = env.mem.read(self.copy_at, self.size)
+        expect(copy == env.mem.read(self.mem_at, self.size), f"{self.label}: the copy read back differs from the result")
+        return checked
+
+
+class QueueJob:
+    """Operand loads, one WAIT, then GEMMs to memory back to back in the array queue, each read back after it retires."""
+
+    def __init__(self, env, model, rng, number, specs):
+        share = env.spm_bytes // 4
+        stage = Stage(env, model, rng, SOURCE + 0x800000 + number * 0x100000, spm_base=number * share, spm_limit=(number + 1) * share,
+                      dest_base=DEST + 0x800000 + number * 0x10000)
+        self.gemms = [QueuedGemm(stage, rng, *spec) for spec in specs]
+        self.body = stage.loads + [stage.wait_loads(enc.QUEUE_ARRAY)] + [gemm.desc for gemm in self.gemms]
+        self.body += [desc for gemm in self.gemms for desc in gemm.read_back] + [gemm.store for gemm in self.gemms]
+        self.fault = None
+
+    def fail(self, env, model, position, resp):
+        """Fail the line of one GEMM's last result row; the fault address is the first row in store order on that line."""
+        gemm = self.gemms[position]
+        rows = gemm.rows(env)
+        line = rows[-1] - rows[-1] % 64
+        env.add_error(model, line, line + 64, resp, on_read=False)
+        self.fault = (self.body.index(gemm.desc) + 1, next(addr for addr in rows if line <= addr < line + 64))
+
+    def check_order(self, env, label):
+        """(held, late): GEMMs that stored rows before the last B of the GEMM four ahead, and those whose last row did not wait for it."""
+        for gemm in self.gemms:
+            accepts, answers = gemm.accepts(env), b_cycles(env, gemm.mem_at, gemm.mem_at + gemm.span)
+            env.log.info("%s: %s: %d rows stored at cycles %d to %d, last row at %d, B responses at %d to %d, read back at %d", label, gemm.label,
+                         len(accepts), min(accepts.values()), max(accepts.values()), accepts[gemm.rows(env)[-1]], min(answers), max(answers),
+                         first_read(env, gemm.mem_at, gemm.mem_at + gemm.size))
+        held, late = 0, []
+        for ahead, gemm in zip(self.gemms, self.gemms[4:]):
+            last_b = ahead.last_b(env)
+            accepts = gemm.accepts(env)
+            last = accepts[gemm.rows(env)[-1]]
+            held += min(accepts.values()) < last_b
+            if last <= last_b:
+                late.append(f"{label}: {gemm.label} stored its last row at cycle {last}, not after the last B of {ahead.label} at {last_b}")
+        return held, late
+
+
+QUEUE_GEMMS = (
+    (fm.FMT_MXINT8, fm.FMT_MXINT8, 4, 2, 40, 1),
+    (fm.FMT_E4M3, fm.FMT_E2M1, 6, 3, 64, 1),
+    (fm.FMT_BF16, fm.FMT_BF16, 5, 2, 20, 1),
+    (fm.FMT_E5M2, fm.FMT_E3M2, 3, 4, 96, 2),
+    (fm.FMT_MXINT8, fm.FMT_MXINT8, 8, 2, 33, 2),
+    (fm.FMT_E2M3, fm.FMT_E4M3, 4, 3, 32, 1),
+    (fm.FMT_BF16, fm.FMT_BF16, 7, 3, 12, 1),
+    (fm.FMT_E2M1, fm.FMT_E2M1, 2, 2, 70, 1),
+)
+
+
+@cocotb.test()
+async def retire_queue(dut):
+    """Eight GEMMs to memory back to back under B responses 3,000 cycles late, three times, the second with SLVERR on one of them.
+
+    Four GEMMs wait to retire, so the fifth must hold its last row until
+    the first retires. A load behind each GEMM's semaphore must read its
+    result only after the last B response. The job with SLVERR must abort
+    with the failing row, and the job after it must run clean.
+    """
+    env, rng, model = await start_training(dut, SETTINGS["queue"])
+    started = time.monotonic()
+    ring = enc.Ring(RING_BASE, 256)
+    jobs = []
+    for number in range(3):
+        specs = QUEUE_GEMMS if number == 0 else [QUEUE_GEMMS[int(index)] for index in rng.permutation(len(QUEUE_GEMMS))]
+        job = QueueJob(env, model, rng, number, specs)
+        if number == 1:
+            job.fail(env, model, 2, RESP_SLVERR)
+        ring.add_job(400 + number, job.body, record_addr(400 + number), irq=int(number == 2))
+        jobs.append(job)
+        dut._log.info("job %d: %s%s", 400 + number, "; ".join(gemm.label for gemm in job.gemms),
+                      f"; SLVERR on the last row of GEMM 3 at 0x{job.fault[1]:x}" if job.fault else "")
+    results = await env.run(ring, model, use_irq=True, max_cycles=80_000)
+
+    # Check the aborted job against the failing row
+    bad = results[1]
+    index, fault = jobs[1].fault
+    want = (STATUS_ABORTED, ERR_OUT_WR_SLVERR, index, fault)
+    expect((bad.status, bad.error, bad.index, bad.fault_addr) == want, f"job 401: model outcome {bad.outcomes()}, expected {want}")
+    record = env.mem.read(record_addr(401), 64)
+    seen = (record[4], record[5], int.from_bytes(record[8:10], "little"), int.from_bytes(record[12:20], "little"))
+    expect(seen == want, f"job 401: record gives status, error, index, address {seen}, expected {want}")
+    await check_abort_reported(env, model, ERR_OUT_WR_SLVERR)
+    dut._log.info("job 401: aborted with SLVERR at 0x%x, descriptor %d", fault, index)
+
+    # Check every output of the clean jobs, then the order of their last rows
+    late = []
+    for number in (0, 2):
+        label = f"job {400 + number}"
+        expect(results[number].status == STATUS_OK, f"{label}: model outcome {results[number].outcomes()}")
+        checked = sum(gemm.check(env) for gemm in jobs[number].gemms)
+        held, job_late = jobs[number].check_order(env, label)
+        late += job_late
+        expect(held, f"{label}: no GEMM stored rows before the last B of the GEMM four ahead, so the retire queue never filled")
+        dut._log.info("%s: %d outputs within the bound, every result read back after its last B; %d of %d GEMMs stored rows while the GEMM "
+                      "four ahead waited, %d of them stored the last row too early", label, checked, held, len(jobs[number].gemms) - 4, len(job_late))
+    expect(not late, "; ".join(late))
+    dut._log.info("retire queue: %.0f s", time.monotonic() - started)
 
 
 # Random job streams weighted towards the training features
