@@ -474,13 +474,17 @@ class JobGenerator:
 
     # Jobs
 
-    def job(self, job_id, record_addr):
-        """Body of one random job and a description of what it holds."""
+    def open_job(self):
+        """Give the next job its own system memory windows and the whole scratchpad; returns the semaphores in random order."""
         self.mem = Allocator(self.source_base + self.jobs * 0x80000, self.source_base + (self.jobs + 1) * 0x80000)
         self.dest = Allocator(self.dest_base + self.jobs * 0x40000, self.dest_base + (self.jobs + 1) * 0x40000)
         self.spm = Allocator(self.randint(0, 8) * 32, self.spm_bytes)
         self.jobs += 1
-        sems = [int(s) for s in self.rng.permutation(8)]
+        return [int(s) for s in self.rng.permutation(8)]
+
+    def job(self, job_id, record_addr):
+        """Body of one random job and a description of what it holds."""
+        sems = self.open_job()
         spare = sems.pop()
         makers = [
             ("dma", 2, lambda s: self.dma_task(s)),

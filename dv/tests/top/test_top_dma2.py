@@ -8,7 +8,7 @@ import numpy as np
 from model import encode as enc
 from tb.axi_memory import MemoryConfig
 from tb.env import Env, wait
-from tb.random_jobs import GAP, Allocator, Features, JobGenerator, Task
+from tb.random_jobs import GAP, Features, JobGenerator, Task
 from tb.rounds import run_rounds
 
 RING_BASE = 0x0010_0000
@@ -62,11 +62,7 @@ class DmaJobGenerator(JobGenerator):
         return task
 
     def job(self, job_id, record_addr):
-        self.mem = Allocator(self.source_base + self.jobs * 0x80000, self.source_base + (self.jobs + 1) * 0x80000)
-        self.dest = Allocator(self.dest_base + self.jobs * 0x40000, self.dest_base + (self.jobs + 1) * 0x40000)
-        self.spm = Allocator(self.randint(0, 8) * 32, self.spm_bytes)
-        self.jobs += 1
-        sems = [int(s) for s in self.rng.permutation(8)]
+        sems = self.open_job()
         makers = [
             (2, lambda s: self.gemm_task(s)),
             (2, lambda s: self.vec_task(s)),
