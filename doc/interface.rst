@@ -186,11 +186,10 @@ Counter              Event
 ==================== ========================================================
 ``JOBS_DONE``        B response of a completion record with status 0
 ``JOBS_ABORTED``     B response of a completion record with another status
-``DESC_RETIRED``     A DMA, compute, VEC or QUANT descriptor whose done
-                     carries no error; a WAIT that passes; the JOB and SIGNAL
-                     of a job, at the B response of its status 0 record.
-                     After a job with status 0 it has grown by the job's
-                     length.
+``DESC_RETIRED``     B response of a completion record with status 0, which
+                     adds the job's ``length``. An aborted job adds nothing,
+                     whatever its engines had finished, so the counter does
+                     not move while a job runs.
 ``JOB_CYCLES``       Cycles from the JOB's dispatch to the B response of its
                      completion record (the difference of the two cycle
                      numbers), loaded at that B response

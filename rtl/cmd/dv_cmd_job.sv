@@ -97,6 +97,7 @@ module dv_cmd_job
   dv_cmd_err_t job_err_q;
   logic job_err_valid_q;
   logic [63:0] job_cycles_q;
+  logic [RING_IDX_W-1:0] job_retired_q;
   logic record_aw_pending_q;
   logic record_w_pending_q;
 
@@ -427,6 +428,7 @@ module dv_cmd_job
       job_err_q <= '0;
       job_err_valid_q <= 1'b0;
       job_cycles_q <= '0;
+      job_retired_q <= '0;
     end else begin
       if (start_job) begin
         job_id_q <= entry_job.job_id;
@@ -458,6 +460,12 @@ module dv_cmd_job
       if (abort_first) begin
         job_err_valid_q <= 1'b1;
         job_err_q <= abort_err;
+      end
+      if (start_job) begin
+        job_retired_q <= RING_IDX_W'(1);
+      end else if (queue_job_retired != '0) begin
+        job_retired_q <= job_retired_q + RING_IDX_W'(queue_job_retired[0]) +
+            RING_IDX_W'(queue_job_retired[1]) + RING_IDX_W'(queue_job_retired[2]);
       end
       if (start_job) begin
         job_cycles_q <= 64'd1;
@@ -540,8 +548,9 @@ module dv_cmd_job
 
   assign job_regs_job_ok = record_b && record_ok;
   assign job_regs_job_aborted = record_b && !record_ok;
-  assign job_regs_retired = RETIRE_W'(queue_job_retired[0]) + RETIRE_W'(queue_job_retired[1]) +
-      RETIRE_W'(queue_job_retired[2]) + ((record_b && record_ok) ? RETIRE_W'(2) : '0);
+  // Count a job's descriptors only once its status 0 record is written, so
+  // that an aborted job adds nothing whatever its engines had finished
+  assign job_regs_retired = (record_b && record_ok) ? RETIRE_W'(job_retired_q + 1'b1) : '0;
   assign job_regs_cycles_valid = record_b;
   assign job_regs_cycles = job_cycles_q;
 

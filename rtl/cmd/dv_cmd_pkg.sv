@@ -17,7 +17,7 @@ package dv_cmd_pkg;
   localparam int unsigned INFLIGHT = 8;
   localparam int unsigned QUEUES = 3;
   localparam int unsigned SEM_ID_W = $clog2(SEMS);
-  localparam int unsigned RETIRE_W = 4;
+  localparam int unsigned RETIRE_W = RING_IDX_W;
   localparam int unsigned JOB_LENGTH_W = 32;
 
   // Footprint slots per descriptor

@@ -67,7 +67,10 @@ bind dv_cmd dv_cmd_checker u_dv_cmd_checker (
     .vq_cmd_idle(vq_cmd_idle),
     .cmd_regs_stopped(cmd_regs_stopped),
     .cmd_regs_head_valid(cmd_regs_head_valid),
-    .cmd_regs_halt(cmd_regs_halt)
+    .cmd_regs_halt(cmd_regs_halt),
+    .cmd_regs_job_ok(cmd_regs_job_ok),
+    .cmd_regs_retired(cmd_regs_retired),
+    .job_length(u_job.job_length_q)
 );
 
 bind dv_regs dv_regs_checker u_dv_regs_checker (

@@ -4,28 +4,31 @@ module dv_cmd_checker
   import dv_pkg::*;
   import dv_cmd_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input dv_axi_ax_t cmd_mux_ar,
-    input logic       cmd_mux_ar_valid,
-    input logic       mux_cmd_ar_ready,
-    input logic       mux_cmd_r_valid,
-    input logic       cmd_mux_r_ready,
-    input dv_axi_ax_t cmd_mux_aw,
-    input logic       cmd_mux_aw_valid,
-    input logic       mux_cmd_aw_ready,
-    input dv_axi_w_t  cmd_mux_w,
-    input logic       cmd_mux_w_valid,
-    input logic       mux_cmd_w_ready,
-    input logic       cmd_dma_abort,
-    input logic       cmd_array_abort,
-    input logic       cmd_vq_abort,
-    input logic       dma_cmd_idle,
-    input logic       array_cmd_idle,
-    input logic       vq_cmd_idle,
-    input logic       cmd_regs_stopped,
-    input logic       cmd_regs_head_valid,
-    input logic       cmd_regs_halt
+    input logic              clk,
+    input logic              rst_n,
+    input dv_axi_ax_t        cmd_mux_ar,
+    input logic              cmd_mux_ar_valid,
+    input logic              mux_cmd_ar_ready,
+    input logic              mux_cmd_r_valid,
+    input logic              cmd_mux_r_ready,
+    input dv_axi_ax_t        cmd_mux_aw,
+    input logic              cmd_mux_aw_valid,
+    input logic              mux_cmd_aw_ready,
+    input dv_axi_w_t         cmd_mux_w,
+    input logic              cmd_mux_w_valid,
+    input logic              mux_cmd_w_ready,
+    input logic              cmd_dma_abort,
+    input logic              cmd_array_abort,
+    input logic              cmd_vq_abort,
+    input logic              dma_cmd_idle,
+    input logic              array_cmd_idle,
+    input logic              vq_cmd_idle,
+    input logic              cmd_regs_stopped,
+    input logic              cmd_regs_head_valid,
+    input logic              cmd_regs_halt,
+    input logic              cmd_regs_job_ok,
+    input logic       [14:0] cmd_regs_retired,
+    input logic       [14:0] job_length
 );
 
   // Keep AXI requests stable until taken
@@ -80,6 +83,11 @@ module dv_cmd_checker
   // Never move HEAD and halt together
   a_head_or_halt :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmd_regs_head_valid && cmd_regs_halt));
+
+  // Count a job whole at its status 0 record and nothing at an abort
+  a_retired_whole_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_regs_retired == (cmd_regs_job_ok ? job_length : '0));
 
   // Drive no request in reset; a random start state settles at the first edge
   a_reset_quiet :
