@@ -326,14 +326,11 @@ class Npu:
         self._write_record(result, job)
         if result.status == STATUS_OK:
             self.jobs_done += 1
-            if self.desc_retired is not None:
-                self.desc_retired += job.length
+            self.desc_retired += job.length
             if result.irq:
                 self.irq_status |= IRQ_JOB_DONE
         else:
-            # Which descriptors of an aborted job retire depends on timing
             self.jobs_aborted += 1
-            self.desc_retired = None
         if result.halted:
             self.halted = True
             self.enable = False
@@ -538,12 +535,8 @@ class Npu:
     # Registers
 
     def registers(self):
-        """Register values the model can predict, by name.
-
-        DESC_RETIRED is left out once a job has aborted.
-        """
-        known = {} if self.desc_retired is None else {"DESC_RETIRED": self.desc_retired & 0xFFFFFFFF}
-        return known | {
+        """Register values the model can predict, by name."""
+        return {
             "CONTROL": int(self.enable),
             "STATUS": int(not self.enable) | (int(self.halted) << 1),
             "HEAD": self.head,
@@ -555,5 +548,6 @@ class Npu:
             "ERR_ADDR_HI": self.err_log.fault_addr >> 32,
             "JOBS_DONE": self.jobs_done,
             "JOBS_ABORTED": self.jobs_aborted,
+            "DESC_RETIRED": self.desc_retired & 0xFFFFFFFF,
         }
 

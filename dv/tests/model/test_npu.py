@@ -281,7 +281,53 @@ def test_semaphore_overflow():
     (result,) = run(model, ring)
     # a semaphore overflow reports index 0, in the record and in the log
     assert (result.error, result.index) == (er.ERR_SEM_OVERFLOW, 0)
-    assert model.err_log.index == 0 and "DESC_RETIRED" not in model.registers()
+    assert model.err_log.index == 0 and model.registers()["DESC_RETIRED"] == 0
+
+
+def test_aborted_job_adds_no_retired_descriptors():
+    model, ring = make_npu(entries=32)
+    model.mem.add_error(SRC + 0x2000, SRC + 0x2040, RESP_DECERR)
+    ring.add_job(1, [enc.DmaLoad(mem_addr=SRC, spm_addr=0x100, bytes=64), enc.DmaLoad(mem_addr=SRC, spm_addr=0x200, bytes=64)],
+                 record_addr=0x3000)
+    body = [
+        enc.DmaLoad(mem_addr=SRC, spm_addr=0x300, bytes=64, **enc.signal_fields(1)),
+        enc.Wait(target_queue=enc.QUEUE_VQ, sem=1, count=1),
+        enc.DmaLoad(mem_addr=SRC + 0x2000, spm_addr=0x400, bytes=64),
+    ]
+    ring.add_job(2, body, record_addr=0x3040)
+    ring.add_job(3, [enc.DmaLoad(mem_addr=SRC, spm_addr=0x500, bytes=64), enc.DmaStore(mem_addr=DST, spm_addr=0x500, bytes=64)],
+                 record_addr=0x3080)
+    first, second, third = run(model, ring)
+    assert (first.status, second.error, third.status) == (er.STATUS_OK, er.ERR_DMA_RD_DECERR, er.STATUS_OK)
+
+    # Count jobs 1 and 3 only, although the first load of job 2 retired
+    assert model.registers()["DESC_RETIRED"] == 8
+    assert (model.jobs_done, model.jobs_aborted) == (2, 1)
+
+
+def test_retired_descriptors_across_aborts_and_halts():
+    model = npu_model.Npu(strict=False)
+    model.watchdog = 500
+    ring = enc.Ring(RING, 32)
+    ring.add_job(1, [enc.DmaLoad(mem_addr=SRC, bytes=4)], record_addr=0x3000)
+    ring.add_job(2, [enc.Wait(target_queue=enc.QUEUE_DMA, sem=4, count=1), enc.DmaLoad(mem_addr=SRC, bytes=4)], record_addr=0x3040)
+    ring.add_job(3, [enc.DmaLoad(mem_addr=SRC, bytes=4), enc.raw(bytes([0x12]) + bytes(63))], record_addr=0x3080)
+    ring.add_job(4, [enc.DmaLoad(mem_addr=SRC, bytes=4)], record_addr=0x30C0, signal=False)
+    results = run(model, ring)
+    assert [r.error for r in results] == [0, er.ERR_WATCHDOG, er.ERR_OPCODE, er.ERR_JOB_NO_SIGNAL]
+    assert model.halted and model.registers()["DESC_RETIRED"] == 3
+
+    # Restart after the halted job with a clean job and one whose JOB fetch fails
+    model.head, model.halted, model.enable = ring.tail % ring.entries, False, True
+    ring.add_job(5, [enc.DmaLoad(mem_addr=SRC, bytes=4), enc.DmaLoad(mem_addr=SRC, bytes=4)], record_addr=0x3100)
+    ring.add_job(6, [], record_addr=0x3140)
+    model.mem.add_error(RING + 64 * (ring.tail - 2), RING + 64 * (ring.tail - 1), RESP_SLVERR)
+    ring.write_to(model.mem)
+    model.tail = ring.tail % ring.entries
+    fifth, sixth = model.run()
+    assert fifth.status == er.STATUS_OK and not sixth.record_written and model.halted
+    assert model.registers()["DESC_RETIRED"] == 3 + 4
+    assert (model.jobs_done, model.jobs_aborted) == (2, 3)
 
 
 def test_job_waits_for_tail():
