@@ -49,6 +49,10 @@ REGS = {
 }
 ID_VALUE = 0x44560100
 
+# Registers compared with the model after a ring
+COMPARED_REGS = ("STATUS", "HEAD", "IRQ_STATUS", "ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "JOBS_DONE", "JOBS_ABORTED",
+                 "DESC_RETIRED")
+
 STATUS_STOPPED = 1 << 0
 STATUS_HALTED = 1 << 1
 STATUS_JOB_ACTIVE = 1 << 2
@@ -416,7 +420,7 @@ class Env:
     async def compare_registers(self, model, results):
         expected = model.registers()
         seen = {}
-        for name in ("STATUS", "HEAD", "IRQ_STATUS", "ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "JOBS_DONE", "JOBS_ABORTED"):
+        for name in COMPARED_REGS:
             seen[name] = await self.read(name)
         seen["IRQ_STATUS"] |= self.irq_seen
         problems = []
@@ -429,7 +433,7 @@ class Env:
             problems.append(f"STATUS 0x{seen['STATUS']:x} shows a halt")
         if seen["IRQ_STATUS"] != expected["IRQ_STATUS"]:
             problems.append(f"IRQ_STATUS 0x{seen['IRQ_STATUS']:x} expected 0x{expected['IRQ_STATUS']:x}")
-        for name in ("JOBS_DONE", "JOBS_ABORTED"):
+        for name in ("JOBS_DONE", "JOBS_ABORTED", "DESC_RETIRED"):
             if seen[name] != expected[name]:
                 problems.append(f"{name} {seen[name]} expected {expected[name]}")
         if not self._error_log_allowed(model, results, seen):

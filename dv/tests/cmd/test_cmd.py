@@ -297,7 +297,7 @@ async def cmd_abort_illegal(dut):
     assert await h.rd("IRQ_STATUS") == IRQ_JOB_DONE | IRQ_JOB_ERROR
     npu = check_with_model(h, [b[0] for b in built] + [last], dut._log)
     regs = npu.registers()
-    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "JOBS_DONE", "JOBS_ABORTED", "IRQ_STATUS", "HEAD"):
+    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "JOBS_DONE", "JOBS_ABORTED", "DESC_RETIRED", "IRQ_STATUS", "HEAD"):
         assert await h.rd(name) == regs[name], f"{name}: model {regs[name]:#x}"
     await h.wr("ERR_CODE", 1 << 31)
     assert await h.rd("ERR_CODE") == 0
@@ -334,6 +334,7 @@ async def cmd_abort_engine_error(dut):
     assert await h.rd("IRQ_STATUS") == IRQ_JOB_DONE | IRQ_JOB_ERROR
     assert await h.rd("ERR_CODE") == (1 << 31) | (2 << 8) | ERR["DMA_RD_SLVERR"]
     assert await h.rd("ERR_ADDR_LO") == 0x8000_2040
+    assert await h.rd("DESC_RETIRED") == len(nxt["descs"])
     assert h.sem_log[-1] == [0] * 8 or True
     await finish(h, jobs, [nxt], dut._log)
 
@@ -356,6 +357,7 @@ async def cmd_abort_tail_late(dut):
     await ClockCycles(dut.clk, 200)
     assert await h.rd("HEAD") == job["start"], "HEAD moved before the job was fully written"
     assert await h.rd("STATUS") & 4, "JOB_ACTIVE dropped while discarding"
+    assert await h.rd("DESC_RETIRED") == 0, "the aborted job counted in DESC_RETIRED"
     h.write_descs(job["descs"][3:])
     await h.doorbell()
     await ClockCycles(dut.clk, 100)
@@ -365,7 +367,8 @@ async def cmd_abort_tail_late(dut):
     await h.wait_head(jobs.end(nxt))
     jobs.check_aborted(job, 1, ERR["ALIGN"], index=2, none_after=True)
     jobs.check_ok(nxt)
-    check_with_model(h, [job, nxt], dut._log)
+    regs = check_with_model(h, [job, nxt], dut._log).registers()
+    assert await h.rd("DESC_RETIRED") == regs["DESC_RETIRED"], f"DESC_RETIRED: model {regs['DESC_RETIRED']}"
     await finish(h, jobs, [nxt], dut._log)
 
 
@@ -387,7 +390,7 @@ async def cmd_abort_length0(dut):
     assert await h.rd("ERR_JOB") == job["id"]
     assert await h.rd("JOBS_ABORTED") == 0
     regs = check_with_model(h, [job], dut._log).registers()
-    for name in ("ERR_CODE", "ERR_JOB", "IRQ_STATUS", "HEAD", "CONTROL", "STATUS"):
+    for name in ("ERR_CODE", "ERR_JOB", "IRQ_STATUS", "HEAD", "CONTROL", "STATUS", "DESC_RETIRED"):
         assert await h.rd(name) == regs[name], f"{name}: model {regs[name]:#x}"
     job["descs"][0].length = len(job["descs"])
     h.put(job["start"], job["descs"][0])
@@ -413,7 +416,7 @@ async def cmd_abort_no_signal(dut):
     assert await h.rd("IRQ_STATUS") == IRQ_JOB_ERROR | IRQ_RING_HALT
     assert await h.rd("JOBS_ABORTED") == 1
     regs = check_with_model(h, [job], dut._log).registers()
-    for name in ("ERR_CODE", "ERR_JOB", "IRQ_STATUS", "HEAD", "CONTROL", "STATUS", "JOBS_ABORTED"):
+    for name in ("ERR_CODE", "ERR_JOB", "IRQ_STATUS", "HEAD", "CONTROL", "STATUS", "JOBS_ABORTED", "DESC_RETIRED"):
         assert await h.rd(name) == regs[name], f"{name}: model {regs[name]:#x}"
     await finish(h, jobs, [], dut._log)
 
@@ -442,7 +445,7 @@ async def cmd_fetch_error_restart(dut):
     assert await h.rd("ERR_ADDR_LO") == bad_addr & 0xFFFF_FFFF
     assert await h.rd("ERR_ADDR_HI") == bad_addr >> 32
     regs = check_with_model(h, [job], dut._log, read_errors=[(bad_addr, RESP_SLVERR)]).registers()
-    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_STATUS", "HEAD", "STATUS"):
+    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_STATUS", "HEAD", "STATUS", "DESC_RETIRED"):
         assert await h.rd(name) == regs[name], f"{name}: model {regs[name]:#x}"
     for e in h.engines:
         assert not e.held, "an engine still held work when STOPPED rose"
@@ -495,6 +498,7 @@ async def cmd_watchdog(dut):
     jobs.check_aborted(job, 1, ERR["WATCHDOG"], index=0)
     assert not jobs.issued_of(job, 1)
     jobs.check_ok(nxt)
+    assert await h.rd("DESC_RETIRED") == len(nxt["descs"])
     await finish(h, jobs, [nxt], dut._log)
 
 
@@ -511,6 +515,7 @@ async def cmd_sem_overflow(dut):
     await h.wait_head(jobs.end(job), 20000)
     jobs.check_aborted(job, 1, ERR["SEM_OVERFLOW"], index=0)
     assert h.sem_log[-1][6] == 0, "semaphores not cleared after the abort"
+    assert await h.rd("DESC_RETIRED") == 0, "the aborted job counted in DESC_RETIRED"
 
 
 @cocotb.test()
@@ -587,7 +592,7 @@ async def cmd_halt_cases(dut):
     await h.wait_stopped()
     assert h.record_at(unread["record"]) is None, "a record was written for an unreadable JOB"
     regs = check_with_model(h, [unread], dut._log, read_errors=[(job_addr, RESP_DECERR)]).registers()
-    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_STATUS", "HEAD", "STATUS", "CONTROL"):
+    for name in ("ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_STATUS", "HEAD", "STATUS", "CONTROL", "DESC_RETIRED"):
         assert await h.rd(name) == regs[name], f"{name}: model {regs[name]:#x}"
     assert await h.rd("ERR_CODE") == (1 << 31) | ERR["FETCH_DECERR"]
     dut._log.info("unreadable JOB halts the ring")
@@ -622,6 +627,7 @@ async def cmd_halt_cases(dut):
     jobs.check_aborted(last, 1, ERR["RESERVED"], index=2)
     jobs.check_ok(after)
     assert await h.rd("STATUS") & 2 == 0
+    assert await h.rd("DESC_RETIRED") == len(unread["descs"]) + len(after["descs"])
     await finish(h, jobs, [unread, after], dut._log)
 
 

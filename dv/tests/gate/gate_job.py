@@ -20,7 +20,7 @@ from model import formats as fm
 from model.errors import ERR_DMA_RD_SLVERR, ERR_DMA_WR_DECERR, ERR_FORMAT, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from model.npu import Npu
-from tb.env import ERR_VALID, REGS, Env, TestFailure, dma_load, dma_store, wait
+from tb.env import COMPARED_REGS, ERR_VALID, REGS, Env, TestFailure, dma_load, dma_store, wait
 from tb.operands import block_bytes, make_operand, result_values
 from test_top import record_addr
 from test_top_ext import (
@@ -52,7 +52,7 @@ PAGE_BYTES = 4096
 MAX_CYCLES = 100_000
 
 # Registers the testbench reads back at the end, in this order
-DUMPED_REGS = ("STATUS", "HEAD", "IRQ_STATUS", "ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "JOBS_DONE", "JOBS_ABORTED")
+DUMPED_REGS = COMPARED_REGS
 
 log = logging.getLogger("gate_job")
 
@@ -631,7 +631,7 @@ def all_set(bench, model, rng):
 
 JOB_SETS = {"compute": compute_set, "flow": flow_set, "all": all_set}
 SET_MAX_CYCLES = 400_000
-EXTRA_REGS = ("CONTROL", "TAIL", "DESC_RETIRED")
+EXTRA_REGS = ("CONTROL", "TAIL")
 
 
 class JobSet:
@@ -768,7 +768,7 @@ def check_set(job, out, known):
         fail("registers", str(failure))
     expected = job.model.registers()
     for name in EXTRA_REGS:
-        if name in expected and dump.registers[name] != expected[name]:
+        if dump.registers[name] != expected[name]:
             fail("registers", f"{name} 0x{dump.registers[name]:x} expected 0x{expected[name]:x}")
 
     # Report each job, then the verdict

@@ -190,7 +190,8 @@ async def registers(dut):
     expect(await env.read("JOBS_DONE") == 2, "JOBS_DONE is not 2")
     expect(await env.read("JOBS_ABORTED") == 1, "JOBS_ABORTED is not 1")
     retired = await env.read("DESC_RETIRED")
-    expect(retired > 0, "DESC_RETIRED is 0 after three jobs")
+    expected = model.registers()["DESC_RETIRED"]
+    expect(retired == expected, f"DESC_RETIRED is {retired}, expected {expected}")
     cycles = await env.read64("JOB_CYCLES_LO")
     expect(cycles > 0, "JOB_CYCLES is 0 after three jobs")
     for name in ("JOBS_DONE", "JOBS_ABORTED", "DESC_RETIRED"):
