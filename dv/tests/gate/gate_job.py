@@ -17,7 +17,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from model import encode as enc
 from model import formats as fm
-from model.errors import ERR_DMA_RD_SLVERR, ERR_DMA_WR_DECERR, ERR_FORMAT, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
+from model.errors import (
+    ERR_DMA_RD_DECERR,
+    ERR_DMA_RD_SLVERR,
+    ERR_DMA_WR_DECERR,
+    ERR_FORMAT,
+    ERR_OUT_WR_DECERR,
+    ERR_OUT_WR_SLVERR,
+    STATUS_ABORTED,
+    STATUS_OK,
+)
 from model.memory import RESP_DECERR, RESP_SLVERR
 from model.npu import Npu
 from tb.env import COMPARED_REGS, ERR_VALID, REGS, Env, TestFailure, dma_load, dma_store, wait
@@ -432,6 +441,7 @@ class Case:
     status: int = STATUS_OK
     error: int = 0
     check: object = None
+    fault: int = None
     job_id: int = 0
     record: int = 0
 
@@ -584,6 +594,15 @@ def error_cases(bench, model, rng):
     cases.append(Case("write_decerr", f"store whose second line (0x{fault:x}) answers DECERR", body, status=STATUS_ABORTED,
                       error=ERR_DMA_WR_DECERR))
     cases.append(Case("after_decerr", "clean load and store after the DECERR", clean_job(bench, model, rng, 6)))
+
+    # Fail the last line of a load with DECERR, which reports the first byte of its only burst
+    body = clean_job(bench, model, rng, 8)
+    load = body[0]
+    fault = (load.mem_addr + load.bytes - 1) // 64 * 64
+    bench.add_error(model, fault, fault + 64, RESP_DECERR, on_write=False)
+    cases.append(Case("read_decerr", f"load of {load.bytes} bytes whose last line (0x{fault:x}) answers DECERR", body,
+                      status=STATUS_ABORTED, error=ERR_DMA_RD_DECERR, fault=load.mem_addr))
+    cases.append(Case("after_read_decerr", "clean load and store after the read DECERR", clean_job(bench, model, rng, 9)))
     return cases
 
 
@@ -601,6 +620,23 @@ def conv_store_error(bench, model, rng, number):
     ]
 
 
+def gemm_store_error(bench, model, rng, number, failing_row=4):
+    """A GEMM to system memory, one result row per line, whose row 4 answers DECERR, and a clean job behind it."""
+    m, n, k = 6, bench.cols, 64
+    job = GemmJob(bench, model, rng, number, "", *mx_pair(rng, fm.FMT_E3M2, fm.FMT_E2M3, m, n, k))
+    gemm = job.body[-3]
+    out_mem = DEST + number * 0x10000 + 0x8000
+    gemm.out_kind, gemm.out_mem_addr, gemm.out_pitch = 1, out_mem, LINE_BYTES
+    gemm.signal_en = gemm.signal_sem = 0
+    fault = out_mem + failing_row * LINE_BYTES
+    bench.add_error(model, fault, fault + LINE_BYTES, RESP_DECERR, on_read=False)
+    label = f"GEMM E3M2 x E2M3 M={m} N={n} K={k} panel {gemm.panel} to system memory, row {failing_row} (0x{fault:x}) answers DECERR"
+    return [
+        Case("gemm_out_decerr", label, job.body[:-2], status=STATUS_ABORTED, error=ERR_OUT_WR_DECERR, fault=fault),
+        Case("after_gemm_decerr", "clean load and store after the result store DECERR", clean_job(bench, model, rng, 10)),
+    ]
+
+
 def compute_set(bench, model, rng):
     cases = [
         gemm_case(bench, model, rng, 1, "gemm_mxint8", fm.FMT_MXINT8, fm.FMT_MXINT8, 5, 3, 64),
@@ -612,7 +648,7 @@ def compute_set(bench, model, rng):
         conv_case(bench, model, rng, 6, "dwconv_acc", False, fmt_a=fm.FMT_MXINT8, fmt_b=fm.FMT_MXINT8, c_in=13, c_out=13,
                   size=(6, 6), kernel=3, stride=1, pad=1, out_size=(6, 6), depthwise=True, acc=True),
     ]
-    return cases + conv_store_error(bench, model, rng, 7)
+    return cases + conv_store_error(bench, model, rng, 7) + gemm_store_error(bench, model, rng, 8)
 
 
 def flow_set(bench, model, rng, base=0):
@@ -730,6 +766,8 @@ def check_set(job, out, known):
         if (result.status, result.error) != (case.status, case.error):
             fail(case.name, f"the model finished it with status {result.status} error 0x{result.error:02x}, "
                  f"expected {case.status} 0x{case.error:02x}")
+        elif case.fault is not None and result.fault_addr != case.fault:
+            fail(case.name, f"the model reports fault address 0x{result.fault_addr:x}, expected 0x{case.fault:x}")
 
     # Compare each record
     for case, result in zip(job.cases, job.results):
