@@ -621,7 +621,7 @@ def conv_store_error(bench, model, rng, number):
 
 
 def gemm_store_error(bench, model, rng, number, failing_row=4):
-    """A GEMM to system memory, one result row per line, whose row 4 answers DECERR, and a clean job behind it."""
+    """A GEMM to system memory, one result row per line, with DECERR on one row, and a clean job behind it."""
     m, n, k = 6, bench.cols, 64
     job = GemmJob(bench, model, rng, number, "", *mx_pair(rng, fm.FMT_E3M2, fm.FMT_E2M3, m, n, k))
     gemm = job.body[-3]
