@@ -335,7 +335,6 @@ async def cmd_abort_engine_error(dut):
     assert await h.rd("ERR_CODE") == (1 << 31) | (2 << 8) | ERR["DMA_RD_SLVERR"]
     assert await h.rd("ERR_ADDR_LO") == 0x8000_2040
     assert await h.rd("DESC_RETIRED") == len(nxt["descs"])
-    assert h.sem_log[-1] == [0] * 8 or True
     await finish(h, jobs, [nxt], dut._log)
 
 
