@@ -14,6 +14,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold margin in ps
+# Hold is repaired on estimated wires (after the clock tree and after global
+# routing), and the extracted wires of the routed layout take part of the
+# margin back.
+export HOLD_SLACK_MARGIN = 30
+
 # Floorplan
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
