@@ -129,12 +129,12 @@ cp $(call pnr_results,$1)/6_final.v $(PNR_OUT)/$1/eq/layout/in/final.v && \
 $(call eq_check,$1 layout,$(PNR_OUT)/$1/eq/layout,net.v,final.v,$1,"coarse_cells: false" "golden_x: free" $(pnr_eq_job))
 endef
 
-.PHONY: eqcheck $(addprefix eqcheck-,$(SYN_ALL))
+.PHONY: equiv $(addprefix equiv-,$(SYN_ALL))
 
-$(addprefix eqcheck-,$(SYN_ALL)): eqcheck-%: synth-%
+$(addprefix equiv-,$(SYN_ALL)): equiv-%: synth-%
 	@$(call eq_run,$*,$(SYN_OUT)/$*/eq,$(SYN_OUT)/$*/net.v,$(SYN_OUT)/$*)
 
-eqcheck: eqcheck-dv_pe
+equiv: equiv-dv_pe
 
 # ---------------------------------------------------------------------------
 # Layout under the stock flow, with the synthesized netlist handed to it
