@@ -59,7 +59,7 @@ help:
 	@echo "  synth-<top>      synthesis and timing of one unit top"
 	@echo "  synth            synthesis and timing of the full-size top"
 	@echo "  synth-summary    one line per synthesized block"
-	@echo "  eqcheck-<top>    equivalence of a synthesized netlist with its RTL"
+	@echo "  equiv-<top>      equivalence of a synthesized netlist with its RTL"
 	@echo "  pnr              layout of the PE and the reduced array tile, with sign-off checks"
 	@echo "  gate-test        job sets on the synthesized reduced top under three memory timings (gate-test-<run>)"
 	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
