@@ -5,7 +5,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import ClockCycles, Event, First
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -43,6 +43,14 @@ class ErrorRegion:
     resp: int
     on_read: bool = True
     on_write: bool = True
+
+
+@dataclass(frozen=True)
+class LatencyRegion:
+    lo: int
+    hi: int
+    read: int = None
+    write: int = None
 
 
 @dataclass
@@ -115,7 +123,8 @@ class _ReadSide(AxiRamRead):
             ar = await self.ar_channel.recv()
             burst = owner.check_request(ar, "ar")
             config = owner.config
-            delay = config.read_latency + (owner.rng.randint(0, config.read_jitter) if config.read_jitter else 0)
+            latency = owner.latency(burst, write=False)
+            delay = latency + (owner.rng.randint(0, config.read_jitter) if config.read_jitter else 0)
             burst.ready = burst.accept + delay
             self.pending.append(burst)
             owner.reads.append(burst)
@@ -143,8 +152,10 @@ class _ReadSide(AxiRamRead):
             now = owner.cycle()
             burst = self._next_burst(now)
             if burst is None:
+                # Wake on a new burst too, which can be ready before the ones waiting
                 soonest = min(item.ready for item in self.pending)
-                await ClockCycles(self.clock, max(1, soonest - now))
+                self.wake.clear()
+                await First(ClockCycles(self.clock, max(1, soonest - now)), self.wake.wait())
                 continue
             self.pending.remove(burst)
             for beat in range(burst.beats):
@@ -206,10 +217,20 @@ class _WriteSide(AxiRamWrite):
                         end += 1
                     self.write(base + beat * BEAT_BYTES + offset, data[offset:end])
                     offset = end
-            burst.ready = owner.cycle() + owner.config.write_latency
+            burst.ready = owner.cycle() + owner.latency(burst, write=True)
             owner.writes.append(burst)
             self.responses.append(burst)
             self.wake.set()
+
+    def _next_burst(self, now):
+        # Take the first ready response whose ID has no older one waiting.
+        # With one write latency this keeps AW order.
+        blocked = set()
+        for burst in self.responses:
+            if burst.ident not in blocked and burst.ready <= now:
+                return burst
+            blocked.add(burst.ident)
+        return None
 
     async def _respond(self):
         owner = self.owner
@@ -218,12 +239,14 @@ class _WriteSide(AxiRamWrite):
                 self.wake.clear()
                 await self.wake.wait()
                 continue
-            burst = self.responses[0]
             now = owner.cycle()
-            if burst.ready > now:
-                await ClockCycles(self.clock, burst.ready - now)
+            burst = self._next_burst(now)
+            if burst is None:
+                soonest = min(item.ready for item in self.responses)
+                self.wake.clear()
+                await First(ClockCycles(self.clock, max(1, soonest - now)), self.wake.wait())
                 continue
-            self.responses.popleft()
+            self.responses.remove(burst)
             b = self.b_channel._transaction_obj()
             b.bid = burst.ident
             b.bresp = burst.resp
@@ -245,6 +268,7 @@ class AxiMemory(AxiRam):
         self.rng = random.Random(seed)
         self.period_ps = period_ps
         self.errors = []
+        self.latencies = []
         self.reads = []
         self.writes = []
         self.responses = []
@@ -292,6 +316,23 @@ class AxiMemory(AxiRam):
         them.
         """
         self.errors.append(ErrorRegion(lo, hi, resp, on_read, on_write))
+
+    def add_latency(self, lo, hi, read=None, write=None):
+        """Give bursts whose first byte lies in [lo, hi) their own latency.
+
+        read replaces read_latency and write replaces write_latency for
+        those bursts; None keeps the configured value. The first matching
+        region counts. B responses then return in ready order too, except
+        that one ID keeps its order.
+        """
+        self.latencies.append(LatencyRegion(lo, hi, read, write))
+
+    def latency(self, burst, write):
+        for region in self.latencies:
+            value = region.write if write else region.read
+            if value is not None and region.lo <= burst.addr < region.hi:
+                return value
+        return self.config.write_latency if write else self.config.read_latency
 
     def error_resp(self, lo, length, write):
         hi = lo + length
