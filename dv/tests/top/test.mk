@@ -162,3 +162,6 @@ $1_TIMEOUT := 600
 endef
 $(eval $(call top_dma2_test,top_dma2_1,231))
 $(eval $(call top_dma2_test,top_dma2_2,232))
+
+# Errors of a DMA load and of a DMA store swept across the offer of the next DMA descriptor
+$(eval $(call top_module_test,top_dma_error_take,dma_error_take,161,0,test_top_dma_error_take))
