@@ -217,7 +217,11 @@ class Sweep:
         return job_id, guard
 
     def clean_job(self):
-        """A load and store round trip, and stores of the scratchpad regions the failing job must leave."""
+        """A load and store round trip, and stores of the scratchpad regions the failing job must leave.
+
+        The destination of the later load is loaded again after its store, so
+        that one failure does not carry into the next jobs.
+        """
         base = self.area()
         source = base + CLEAN_SRC_AT
         self.fill(source, CLEAN_BYTES)
@@ -226,6 +230,7 @@ class Sweep:
             dma_load(source, SPM_CLEAN, CLEAN_BYTES),
             dma_store(SPM_CLEAN, base + CLEAN_DST_AT, CLEAN_BYTES),
             dma_store(SPM_LATER_DST, check, LATER_BYTES),
+            dma_load(PREFILL + SPM_LATER_DST, SPM_LATER_DST, LATER_BYTES),
             dma_store(SPM_STORE_SRC, check + 0x400, WRITE_IDS * 2 * ROW_BYTES),
             dma_store(SPM_LOAD_DST, check + 0x1000, (READ_IDS + 2) * ROW_BYTES),
         ]
