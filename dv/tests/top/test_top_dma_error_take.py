@@ -163,7 +163,7 @@ class Sweep:
         The earlier descriptor of the other direction holds every AXI ID of
         that direction until after the error, and the failing descriptor
         holds every ID of its own. So neither later descriptor can issue a
-        burst before the error, and after it the specification allows none.
+        burst before the error, and none may issue after it.
         """
         env, model = self.env, self.model
         base = self.area()
