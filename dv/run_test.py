@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import resource
 import signal
 import subprocess
 import sys
@@ -48,6 +49,12 @@ def run_script(script, log, timeout):
             return None
 
 
+def child_cpu():
+    """Return the user and system seconds of every child process that ended."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def notable_lines(log, limit=10):
     """Return the first distinct log lines that mention an error or a failure."""
     try:
@@ -91,17 +98,14 @@ def check_fields(args):
     return None
 
 
-def simulate(args, out):
-    """Build and run one test; return (status, reason, log)."""
+def build(args, out):
+    """Build one test; return (status, reason, log), with status None once built."""
     build_log = out / "build.log"
-    sim_log = out / "sim.log"
     complaint = check_fields(args)
     if complaint:
         return "ERROR", complaint, None
     for stale in ("results.xml", "sim.status", "sim.log", "build.log"):
         (out / stale).unlink(missing_ok=True)
-
-    # Build
     for script in ("build.sh", "run.sh"):
         if not (out / script).read_text().strip():
             return "ERROR", f"no {script} for this kind and simulator", None
@@ -110,6 +114,17 @@ def simulate(args, out):
         return "TIMEOUT", f"build passed the {args.build_timeout:g} s limit", build_log
     if code != 0:
         return "ERROR", f"build failed, see {build_log}", build_log
+    return None, "", None
+
+
+def simulate(args, out):
+    """Build and run one test; return (status, reason, log)."""
+    sim_log = out / "sim.log"
+
+    # Build
+    status, reason, log = build(args, out)
+    if status:
+        return status, reason, log
 
     # Run
     code = run_script(out / "run.sh", sim_log, args.timeout)
@@ -147,15 +162,36 @@ def simulate(args, out):
     return "PASS", "testbench finished", None
 
 
+def command_build(args):
+    """Build a test's model ahead of its run, for the tests that share it."""
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    start, cpu = time.monotonic(), child_cpu()
+    print(f"BUILD {args.name}", flush=True)
+    status, reason, log = build(args, out)
+    seconds, cpu = time.monotonic() - start, child_cpu() - cpu
+    if status:
+        if log:
+            for line in notable_lines(log):
+                print(f"      {args.name}: {line}")
+        print(f"{status:<5} {args.name} build ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
+        return 1
+    print(f"BUILT {args.name} ({seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
+    return 0
+
+
 def command_run(args):
+    if args.build_only:
+        return command_build(args)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     (out / "status").unlink(missing_ok=True)
-    start = time.monotonic()
+    start, cpu = time.monotonic(), child_cpu()
     print(f"RUN   {args.name}", flush=True)
     status, reason, log = simulate(args, out)
-    seconds = time.monotonic() - start
+    seconds, cpu = time.monotonic() - start, child_cpu() - cpu
     (out / "status").write_text(f"{status} {reason}\n")
+    (out / "seconds").write_text(f"{seconds:.1f} {cpu:.1f}\n")
 
     try:
         known = read_known(args.known)
@@ -164,7 +200,7 @@ def command_run(args):
         known = {}
     if status == "PASS":
         note = "; listed as a known issue, remove it from the list" if args.name in known else ""
-        print(f"PASS  {args.name} ({reason}, {seconds:.1f} s{note})", flush=True)
+        print(f"PASS  {args.name} ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s{note})", flush=True)
         return 0
     if log and args.name not in known:
         for line in notable_lines(log):
@@ -172,7 +208,7 @@ def command_run(args):
     if args.name in known:
         print(f"KNOWN {args.name} ({status}: {reason}; known issue: {known[args.name]})", flush=True)
         return 0
-    print(f"{status:<5} {args.name} ({reason}, {seconds:.1f} s)", flush=True)
+    print(f"{status:<5} {args.name} ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
     return 0 if args.no_fail else 1
 
 
@@ -231,6 +267,7 @@ def main():
     run.add_argument("--build-timeout", type=float, default=900, help="build limit in seconds")
     run.add_argument("--known", default="")
     run.add_argument("--no-fail", action="store_true", help="exit 0 whatever the result")
+    run.add_argument("--build-only", action="store_true", help="build the test and write no result")
     run.set_defaults(handler=command_run)
 
     summary = commands.add_parser("summary", help="summarize written results")
