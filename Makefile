@@ -206,19 +206,32 @@ $(foreach t,$(COVERAGE_TESTS),$(if $(filter dv_npu_top,$($t_TOP)),$(if $(filter 
   $t_FILES += $(COVERAGE_TOP_PROBES)))))
 endif
 
-# Start the first test of each Verilator model ahead of the rest, those of
-# the top and the scratchpad first, because their models compile longest. A
-# test whose model another test is still compiling holds its job slot until
-# that build ends, so the shared models must not be left to the last slots.
+# Build each Verilator model once, ahead of the tests that share it, and
+# start the tests once their model is built, so that no test holds a job slot
+# while another compiles its model. The top and the scratchpad testbench
+# compile longest, so their models start first.
 COVERAGE_SLOW_MODELS := dv_npu_top dv_spm_tb dv_array_tb
 coverage_model = $(subst =,~,$(subst $() $(),+,$(strip $(call verilator_key,$1))))
-COVERAGE_FIRST := $(strip $(foreach t,$(COVERAGE_TESTS),$(if $(coverage_seen_$(call coverage_model,$t)),,$(eval \
-  coverage_seen_$(call coverage_model,$t) := 1)$t)))
-COVERAGE_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERAGE_FIRST),$(if $(filter $m,$($t_TOP)),$t))) \
-  $(foreach t,$(COVERAGE_FIRST),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t)) \
-  $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
+COVERAGE_BUILDERS := $(strip $(foreach t,$(COVERAGE_TESTS),$(if $(coverage_builder_$(call coverage_model,$t)),,$(eval \
+  coverage_builder_$(call coverage_model,$t) := $t)$t)))
+COVERAGE_BUILD_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERAGE_BUILDERS),$(if $(filter $m,$($t_TOP)),$t))) \
+  $(foreach t,$(COVERAGE_BUILDERS),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t))
 
-coverage-run: $(addprefix test-run-,$(COVERAGE_ORDER))
+# Run the longest tests first, so that the run does not end on one of them
+# started last. The list holds those that took longest in a coverage run.
+COVERAGE_LONGEST := top_training_focus_2 top_training_focus_1 top_random_inference_1 top_dma2_2 top_dwconv \
+  array_small top_transpose top_random_training_2 top_dma2_1 spm_full top_random_inference_2
+COVERAGE_ORDER := $(filter $(COVERAGE_TESTS),$(COVERAGE_LONGEST)) $(filter-out $(COVERAGE_LONGEST),$(COVERAGE_TESTS))
+
+.PHONY: $(addprefix coverage-build-,$(COVERAGE_BUILDERS))
+$(addprefix coverage-build-,$(COVERAGE_BUILDERS)): coverage-build-%:
+	@$(call sim_test,$*) --build-only
+
+ifeq ($(SIM_COVERAGE),1)
+$(foreach t,$(COVERAGE_TESTS),$(eval test-run-$t: coverage-build-$(coverage_builder_$(call coverage_model,$t))))
+endif
+
+coverage-run: $(addprefix coverage-build-,$(COVERAGE_BUILD_ORDER)) $(addprefix test-run-,$(COVERAGE_ORDER))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) \
 	  --registered "$(TESTS)" $(COVERAGE_TESTS)
 
