@@ -163,7 +163,7 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 # of them started last
 TESTS_FIRST := array_transpose_rate array_out_mem_rate array_tile_sweep top_random_shipped \
   top_perf top_perf_tiled top_dma_under_gemm top_dwconv array_small top_transpose model
-TESTS_ORDERED = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+TESTS_ORDERED = $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test: $(addprefix test-run-,$(TESTS_ORDERED))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(TESTS)
