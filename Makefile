@@ -249,16 +249,24 @@ FORMAL_RUNS := spm/dv_spm_arb.sby:reduced spm/dv_spm_arb.sby:medium \
   cmd/dv_cmd_queue.sby:wait cmd/dv_cmd_queue.sby:order
 FORMAL_OUT := $(abspath $(BUILD))/formal
 
-.PHONY: formal
-formal:
-	@mkdir -p $(FORMAL_OUT); status=0; \
-	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run#*:}; dir=dv/formal/$$(dirname $$file); \
-	  name=$$(basename $$file .sby)$${task:+_$$task}; \
-	  if (cd $$dir && sby -f -d $(FORMAL_OUT)/$$name $$(basename $$file) $$task) > $(FORMAL_OUT)/$$name.log 2>&1 \
-	    && grep -q "DONE (PASS" $(FORMAL_OUT)/$$name.log; \
-	  then echo "formal $$name: proved"; \
-	  else echo "formal $$name: FAILED, see $(FORMAL_OUT)/$$name.log"; status=1; fi; \
-	done; exit $$status
+# Name each run after its file and task, as dv_spm_arb_reduced
+formal_file = $(firstword $(subst :, ,$1))
+formal_task = $(word 2,$(subst :, ,$1))
+formal_name = $(basename $(notdir $(call formal_file,$1)))$(addprefix _,$(call formal_task,$1))
+FORMAL_NAMES := $(foreach r,$(FORMAL_RUNS),$(call formal_name,$r))
+$(foreach r,$(FORMAL_RUNS),$(eval formal_run_$(call formal_name,$r) := $r))
+
+# Each proof runs on one core, so make -j runs them side by side
+.PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
+	@mkdir -p $(FORMAL_OUT); \
+	file=$(call formal_file,$(formal_run_$*)); dir=dv/formal/$$(dirname $$file); \
+	if (cd $$dir && sby -f -d $(FORMAL_OUT)/$* $$(basename $$file) $(call formal_task,$(formal_run_$*))) \
+	  > $(FORMAL_OUT)/$*.log 2>&1 && grep -q "DONE (PASS" $(FORMAL_OUT)/$*.log; \
+	then echo "formal $*: proved"; \
+	else echo "formal $*: FAILED, see $(FORMAL_OUT)/$*.log"; exit 1; fi
+
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+	@echo "formal: $(words $(FORMAL_NAMES)) proofs passed"
 
 include tools/syn.mk
