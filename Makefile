@@ -171,8 +171,13 @@ test: $(addprefix test-run-,$(TESTS_ORDERED))
 # ---------------------------------------------------------------------------
 # Mutants
 
+# MUTANTS_BASELINE names the test folder of a run of this same tree, whose
+# results then stand in for the unmutated runs
+MUTANTS_BASELINE ?=
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS) \
+	  $(if $(MUTANTS_BASELINE),--baseline-from $(MUTANTS_BASELINE))
 # ---------------------------------------------------------------------------
 # Coverage
 

@@ -102,13 +102,26 @@ def mutate(row, timeout):
     return row, "SURVIVED", f"not a kill: {status} {reason}"
 
 
-def baseline(tests, jobs, timeout):
-    """Run each named test on an unmutated copy; return {test: (status, reason)}."""
+def baseline(tests, jobs, timeout, earlier):
+    """Return {test: (status, reason)} of each named test without a mutant.
+
+    A result of the same tree's test run in the folder earlier is taken as it
+    is, and every other test runs on an unmutated copy.
+    """
+    results = {}
+    if earlier:
+        for test in tests:
+            status_file = Path(earlier) / test / "status"
+            if status_file.is_file():
+                status, _, reason = status_file.read_text().strip().partition(" ")
+                results[test] = (status, f"{reason} (from {earlier})")
+    missing = [test for test in tests if test not in results]
+    if not missing:
+        return results
     root = WORK / "baseline"
     copy_tree(root)
-    results = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_test, root, test, timeout): test for test in tests}
+        futures = {pool.submit(run_test, root, test, timeout): test for test in missing}
         for future in as_completed(futures):
             results[futures[future]] = future.result()
     return results
@@ -121,6 +134,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", nargs="*", help="run these mutant ids only")
+    parser.add_argument("--baseline-from", default="",
+                        help="test folder of a run of this tree, whose results stand for the baseline runs")
     args = parser.parse_args()
 
     with open(args.table, newline="") as handle:
@@ -153,7 +168,7 @@ def main():
     # Check that each test passes without a mutant
     tests = sorted({row["test"] for row in runnable})
     print(f"mutants: baseline runs of {len(tests)} tests")
-    clean = baseline(tests, args.jobs, args.timeout)
+    clean = baseline(tests, args.jobs, args.timeout, args.baseline_from)
     for test in tests:
         status, reason = clean[test]
         print(f"mutants: baseline {test}: {status} {reason}")
