@@ -192,12 +192,15 @@ COVERAGE_FULL_SIZE = $(foreach t,$(TESTS),$(if $(filter dv_array_tb dv_npu_top d
   $(filter ROWS=%,$($t_PARAMS)),,$t)))
 COVERAGE_TESTS = $(filter-out $(COVERAGE_FULL_SIZE),$(foreach t,$(TESTS),$(if $(filter cocotb sv,$($t_KIND)),$t)))
 
-.PHONY: coverage coverage-run
+.PHONY: coverage
 
 coverage:
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests; left out at full size: $(strip $(COVERAGE_FULL_SIZE))"
+	@rm -f $(COVERAGE_BUILD)/test/*/status $(COVERAGE_BUILD)/test/*/coverage.dat
 	@status=0; \
 	$(MAKE) --no-print-directory SIM=verilator SIM_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-run || status=1; \
+	$(PYTHON) dv/run_test.py summary --out $(COVERAGE_BUILD)/test --known $(KNOWN_ISSUES) \
+	  --registered "$(TESTS)" $(COVERAGE_TESTS) || status=1; \
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --exclusions dv/coverage/exclusions.txt \
 	  $(COVERAGE_TESTS) || status=1; \
 	exit $$status
@@ -236,9 +239,10 @@ ifeq ($(SIM_COVERAGE),1)
 $(foreach t,$(COVERAGE_TESTS),$(eval test-run-$t: coverage-build-$(coverage_builder_$(call coverage_model,$t))))
 endif
 
+# The summary follows in the coverage target, so that it also names the tests
+# of a model that failed to build, which make then leaves out
+.PHONY: coverage-run
 coverage-run: $(addprefix coverage-build-,$(COVERAGE_BUILD_ORDER)) $(addprefix test-run-,$(COVERAGE_ORDER))
-	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) \
-	  --registered "$(TESTS)" $(COVERAGE_TESTS)
 
 # ---------------------------------------------------------------------------
 # Formal proofs
