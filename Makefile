@@ -55,6 +55,7 @@ help:
 	@echo "  mutants          the enabled rows of dv/mutants/table.csv"
 	@echo "  coverage         every simulated test under Verilator, with line, branch and cover point figures"
 	@echo "  formal           the scratchpad arbitration, semaphore and queue order proofs"
+	@echo "  formal-<run>     one proof ($(FORMAL_NAMES))"
 	@echo "  model-report     the reference model's accuracy figures"
 	@echo "  synth-<top>      synthesis and timing of one unit top"
 	@echo "  synth            synthesis and timing of the full-size top"
