@@ -55,6 +55,7 @@ help:
 	@echo "  mutants          the enabled rows of dv/mutants/table.csv"
 	@echo "  coverage         every simulated test under Verilator, with line, branch and cover point figures"
 	@echo "  formal           the scratchpad arbitration, semaphore and queue order proofs"
+	@echo "  formal-<run>     one proof ($(FORMAL_NAMES))"
 	@echo "  model-report     the reference model's accuracy figures"
 	@echo "  synth-<top>      synthesis and timing of one unit top"
 	@echo "  synth            synthesis and timing of the full-size top"
@@ -163,7 +164,7 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 # of them started last
 TESTS_FIRST := array_transpose_rate array_out_mem_rate array_tile_sweep top_random_shipped \
   top_perf top_perf_tiled top_dma_under_gemm top_dwconv array_small top_transpose model
-TESTS_ORDERED = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+TESTS_ORDERED = $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test: $(addprefix test-run-,$(TESTS_ORDERED))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(TESTS)
@@ -171,8 +172,13 @@ test: $(addprefix test-run-,$(TESTS_ORDERED))
 # ---------------------------------------------------------------------------
 # Mutants
 
+# MUTANTS_BASELINE names the test folder of a run of this same tree, whose
+# results then stand in for the unmutated runs
+MUTANTS_BASELINE ?=
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS) \
+	  $(if $(MUTANTS_BASELINE),--baseline-from $(MUTANTS_BASELINE))
 # ---------------------------------------------------------------------------
 # Coverage
 
@@ -187,12 +193,15 @@ COVERAGE_FULL_SIZE = $(foreach t,$(TESTS),$(if $(filter dv_array_tb dv_npu_top d
   $(filter ROWS=%,$($t_PARAMS)),,$t)))
 COVERAGE_TESTS = $(filter-out $(COVERAGE_FULL_SIZE),$(foreach t,$(TESTS),$(if $(filter cocotb sv,$($t_KIND)),$t)))
 
-.PHONY: coverage coverage-run
+.PHONY: coverage
 
 coverage:
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests; left out at full size: $(strip $(COVERAGE_FULL_SIZE))"
+	@rm -f $(COVERAGE_BUILD)/test/*/status $(COVERAGE_BUILD)/test/*/coverage.dat
 	@status=0; \
 	$(MAKE) --no-print-directory SIM=verilator SIM_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-run || status=1; \
+	$(PYTHON) dv/run_test.py summary --out $(COVERAGE_BUILD)/test --known $(KNOWN_ISSUES) \
+	  --registered "$(TESTS)" $(COVERAGE_TESTS) || status=1; \
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --exclusions dv/coverage/exclusions.txt \
 	  $(COVERAGE_TESTS) || status=1; \
 	exit $$status
@@ -206,21 +215,35 @@ $(foreach t,$(COVERAGE_TESTS),$(if $(filter dv_npu_top,$($t_TOP)),$(if $(filter 
   $t_FILES += $(COVERAGE_TOP_PROBES)))))
 endif
 
-# Start the first test of each Verilator model ahead of the rest, those of
-# the top and the scratchpad first, because their models compile longest. A
-# test whose model another test is still compiling holds its job slot until
-# that build ends, so the shared models must not be left to the last slots.
+# Build each Verilator model once, ahead of the tests that share it, and
+# start the tests once their model is built, so that no test holds a job slot
+# while another compiles its model. The top and the scratchpad testbench
+# compile longest, so their models start first.
 COVERAGE_SLOW_MODELS := dv_npu_top dv_spm_tb dv_array_tb
 coverage_model = $(subst =,~,$(subst $() $(),+,$(strip $(call verilator_key,$1))))
-COVERAGE_FIRST := $(strip $(foreach t,$(COVERAGE_TESTS),$(if $(coverage_seen_$(call coverage_model,$t)),,$(eval \
-  coverage_seen_$(call coverage_model,$t) := 1)$t)))
-COVERAGE_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERAGE_FIRST),$(if $(filter $m,$($t_TOP)),$t))) \
-  $(foreach t,$(COVERAGE_FIRST),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t)) \
-  $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
+COVERAGE_BUILDERS := $(strip $(foreach t,$(COVERAGE_TESTS),$(if $(coverage_builder_$(call coverage_model,$t)),,$(eval \
+  coverage_builder_$(call coverage_model,$t) := $t)$t)))
+COVERAGE_BUILD_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERAGE_BUILDERS),$(if $(filter $m,$($t_TOP)),$t))) \
+  $(foreach t,$(COVERAGE_BUILDERS),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t))
 
-coverage-run: $(addprefix test-run-,$(COVERAGE_ORDER))
-	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) \
-	  --registered "$(TESTS)" $(COVERAGE_TESTS)
+# Run the longest tests first, so that the run does not end on one of them
+# started last. The list holds those that took longest in a coverage run.
+COVERAGE_LONGEST := top_training_focus_2 top_training_focus_1 top_random_inference_1 top_dma2_2 top_dwconv \
+  array_small top_transpose top_random_training_2 top_dma2_1 spm_full top_random_inference_2
+COVERAGE_ORDER := $(filter $(COVERAGE_TESTS),$(COVERAGE_LONGEST)) $(filter-out $(COVERAGE_LONGEST),$(COVERAGE_TESTS))
+
+.PHONY: $(addprefix coverage-build-,$(COVERAGE_BUILDERS))
+$(addprefix coverage-build-,$(COVERAGE_BUILDERS)): coverage-build-%:
+	@$(call sim_test,$*) --build-only
+
+ifeq ($(SIM_COVERAGE),1)
+$(foreach t,$(COVERAGE_TESTS),$(eval test-run-$t: coverage-build-$(coverage_builder_$(call coverage_model,$t))))
+endif
+
+# The summary follows in the coverage target, so that it also names the tests
+# of a model that failed to build, which make then leaves out
+.PHONY: coverage-run
+coverage-run: $(addprefix coverage-build-,$(COVERAGE_BUILD_ORDER)) $(addprefix test-run-,$(COVERAGE_ORDER))
 
 # ---------------------------------------------------------------------------
 # Formal proofs
@@ -236,16 +259,24 @@ FORMAL_RUNS := spm/dv_spm_arb.sby:reduced spm/dv_spm_arb.sby:medium \
   cmd/dv_cmd_queue.sby:wait cmd/dv_cmd_queue.sby:order
 FORMAL_OUT := $(abspath $(BUILD))/formal
 
-.PHONY: formal
-formal:
-	@mkdir -p $(FORMAL_OUT); status=0; \
-	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run#*:}; dir=dv/formal/$$(dirname $$file); \
-	  name=$$(basename $$file .sby)$${task:+_$$task}; \
-	  if (cd $$dir && sby -f -d $(FORMAL_OUT)/$$name $$(basename $$file) $$task) > $(FORMAL_OUT)/$$name.log 2>&1 \
-	    && grep -q "DONE (PASS" $(FORMAL_OUT)/$$name.log; \
-	  then echo "formal $$name: proved"; \
-	  else echo "formal $$name: FAILED, see $(FORMAL_OUT)/$$name.log"; status=1; fi; \
-	done; exit $$status
+# Name each run after its file and task, as dv_spm_arb_reduced
+formal_file = $(firstword $(subst :, ,$1))
+formal_task = $(word 2,$(subst :, ,$1))
+formal_name = $(basename $(notdir $(call formal_file,$1)))$(addprefix _,$(call formal_task,$1))
+FORMAL_NAMES := $(foreach r,$(FORMAL_RUNS),$(call formal_name,$r))
+$(foreach r,$(FORMAL_RUNS),$(eval formal_run_$(call formal_name,$r) := $r))
+
+# Each proof runs on one core, so make -j runs them side by side
+.PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
+	@mkdir -p $(FORMAL_OUT); \
+	file=$(call formal_file,$(formal_run_$*)); dir=dv/formal/$$(dirname $$file); \
+	if (cd $$dir && sby -f -d $(FORMAL_OUT)/$* $$(basename $$file) $(call formal_task,$(formal_run_$*))) \
+	  > $(FORMAL_OUT)/$*.log 2>&1 && grep -q "DONE (PASS" $(FORMAL_OUT)/$*.log; \
+	then echo "formal $*: proved"; \
+	else echo "formal $*: FAILED, see $(FORMAL_OUT)/$*.log"; exit 1; fi
+
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+	@echo "formal: $(words $(FORMAL_NAMES)) proofs passed"
 
 include tools/syn.mk
