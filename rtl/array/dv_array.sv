@@ -111,6 +111,8 @@ module dv_array
   logic           [        COLS-1:0][            7:0]       b_issue_block_scale;
   logic                                                     issue_a_block_ready;
   logic                                                     issue_b_block_ready;
+  logic           [        ROWS-1:0]                        a_issue_fill;
+  logic           [        COLS-1:0]                        b_issue_fill;
   logic           [        ROWS-1:0]                        a_lane_idle;
   logic           [        COLS-1:0]                        b_lane_idle;
 
@@ -210,6 +212,7 @@ module dv_array
         .issue_lane_block_ready(issue_a_block_ready),
         .lane_issue_block_data (a_issue_block_data[i]),
         .lane_issue_block_scale(a_issue_block_scale[i]),
+        .lane_issue_fill       (a_issue_fill[i]),
         .lane_idle             (a_lane_idle[i])
     );
   end
@@ -240,6 +243,7 @@ module dv_array
         .issue_lane_block_ready(issue_b_block_ready),
         .lane_issue_block_data (b_issue_block_data[j]),
         .lane_issue_block_scale(b_issue_block_scale[j]),
+        .lane_issue_fill       (b_issue_fill[j]),
         .lane_idle             (b_lane_idle[j])
     );
   end
@@ -346,6 +350,8 @@ module dv_array
       .issue_b_block_ready     (issue_b_block_ready),
       .b_issue_block_data      (b_block_data),
       .b_issue_block_scale     (b_issue_block_scale),
+      .a_issue_fill            (a_issue_fill),
+      .b_issue_fill            (b_issue_fill),
       .reload_issue_grant      (reload_issue_grant),
       .drain_issue_tile_drained(drain_tile_drained),
       .issue_tile_start        (issue_tile_start),

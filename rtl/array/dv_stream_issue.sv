@@ -22,6 +22,8 @@ module dv_stream_issue
     output logic                                   issue_b_block_ready,
     input  logic           [COLS-1:0][BLOCK_W-1:0] b_issue_block_data,
     input  logic           [COLS-1:0][        7:0] b_issue_block_scale,
+    input  logic           [ROWS-1:0]              a_issue_fill,
+    input  logic           [COLS-1:0]              b_issue_fill,
     input  logic                                   reload_issue_grant,
     input  logic                                   drain_issue_tile_drained,
     output logic                                   issue_tile_start,
@@ -46,6 +48,8 @@ module dv_stream_issue
   logic                                       last_block_q;
   logic           [         2:0]              grant_count_q;
   logic           [         1:0]              held_tiles_q;
+  logic                                       fill_wait_q;
+  logic                                       fill_done;
 
   logic           [    ROWS-1:0][BLOCK_W-1:0] a_block_q;
   logic           [    ROWS-1:0][        7:0] a_scale_q;
@@ -109,7 +113,24 @@ module dv_stream_issue
   assign slot_free = !busy_q || last_step;
   assign lanes_ready = (&a_issue_block_valid) && (&b_issue_block_valid);
   assign new_tile = !in_tile_q && tile_valid && (grant_count_q != '0) && (held_tiles_q != 2'd2);
-  assign start_block = !flush && slot_free && lanes_ready && (in_tile_q || new_tile) && drain_clear;
+  assign start_block = !flush && slot_free && lanes_ready && (in_tile_q || new_tile) && drain_clear &&
+      fill_done;
+
+  // Start from an idle array only once every lane reports its read-ahead
+  // filled. The lanes of a new job contend for the same banks while they
+  // fill, and a lane that starts with a single block can fall behind in the
+  // first tens of K-steps.
+  assign fill_done = !fill_wait_q || ((&a_issue_fill) && (&b_issue_fill));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait_q <= 1'b1;
+    end else if (start_block) begin
+      fill_wait_q <= 1'b0;
+    end else if (!busy_q && !in_tile_q && !tile_valid) begin
+      fill_wait_q <= 1'b1;
+    end
+  end
 
   // Finish a tile only after the tile before it has been drained, because
   // the PE shows one finished tile at a time

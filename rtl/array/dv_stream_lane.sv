@@ -18,6 +18,10 @@ module dv_stream_lane
     ),
     localparam int unsigned TAG_W = SHARED ? 2 : 1,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1),
+    // Words a lane holds before the first K-step from an idle array. Three
+    // words carry an MX floating-point operand for six K-steps, about one
+    // read's round trip through the scratchpad.
+    localparam int unsigned FILL_WORDS = 3,
     localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1)
 ) (
     input  logic                            clk,
@@ -45,6 +49,7 @@ module dv_stream_lane
     input  logic                            issue_lane_block_ready,
     output logic          [    BLOCK_W-1:0] lane_issue_block_data,
     output logic          [            7:0] lane_issue_block_scale,
+    output logic                            lane_issue_fill,
     output logic                            lane_idle
 );
 
@@ -107,6 +112,9 @@ module dv_stream_lane
   logic                            req_take_scale;
   logic                            req_take_data;
   logic                            req_take_shared;
+  logic        [     TILE_PTR_W:0] scale_lead;
+  logic                            scale_ahead;
+  logic                            data_first;
 
   logic        [ DATA_COUNT_W-1:0] data_resv_q;
   logic        [SCALE_COUNT_W-1:0] scale_resv_q;
@@ -127,6 +135,7 @@ module dv_stream_lane
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            data_fifo_valid;
   logic                            data_fifo_pop;
+  logic        [ DATA_COUNT_W-1:0] data_fifo_count;
   logic        [   SPM_WORD_W-1:0] data_fifo_data;
   // Room is reserved before the read, and the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -196,7 +205,15 @@ module dv_stream_lane
   assign data_credit = (data_resv_q != DATA_COUNT_W'(DATA_DEPTH));
   assign scale_credit = (scale_resv_q != SCALE_COUNT_W'(SCALE_DEPTH));
   assign req_load = !req_valid_q || spm_lane_req_ready;
-  assign req_take_scale = req_load && scale_req_want && scale_credit;
+
+  // Read a later tile's scales only in cycles the data walk leaves free. At a
+  // job start every lane would otherwise spend its first reads on the scales
+  // of four tiles, and the lanes meet on the same banks before their first
+  // block is in.
+  assign scale_lead = tile_scale_ptr_q - tile_data_ptr_q;
+  assign scale_ahead = (scale_lead != '0) && !scale_lead[TILE_PTR_W];
+  assign data_first = scale_ahead && data_req_want && data_credit;
+  assign req_take_scale = req_load && scale_req_want && scale_credit && !data_first;
   assign req_take_data = req_load && !req_take_scale && data_req_want && data_credit;
 
   // Lend the port to the transpose stage when the lane has no read of its own
@@ -322,10 +339,13 @@ module dv_stream_lane
       .out_valid(data_fifo_valid),
       .out_ready(data_fifo_pop),
       .out_data (data_fifo_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (data_fifo_count)
   );
+
+  // Report the read-ahead filled at FILL_WORDS words held, or once no data
+  // read is left to make and none is in flight
+  assign lane_issue_fill = (data_fifo_count >= DATA_COUNT_W'(FILL_WORDS)) ||
+      ((data_resv_q == data_fifo_count) && !(data_req_want && data_credit));
 
   dv_fifo #(
       .WIDTH(SPM_WORD_W),
