@@ -48,7 +48,9 @@ bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
     .scale_fifo_in_ready(scale_fifo_in_ready),
     .scale_fifo_push    (spm_lane_rsp.rvalid && (tag_out == TAG_SCALE)),
     .tag_out_valid      (tag_out_valid),
-    .rsp_rvalid         (spm_lane_rsp.rvalid)
+    .rsp_rvalid         (spm_lane_rsp.rvalid),
+    .data_resv          (32'(data_resv_q)),
+    .data_fifo_count    (32'(data_fifo_count))
 );
 
 bind dv_stream_transpose dv_stream_transpose_checker #(

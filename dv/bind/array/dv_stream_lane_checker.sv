@@ -15,7 +15,9 @@ module dv_stream_lane_checker
     input logic        scale_fifo_in_ready,
     input logic        scale_fifo_push,
     input logic        tag_out_valid,
-    input logic        rsp_rvalid
+    input logic        rsp_rvalid,
+    input int unsigned data_resv,
+    input int unsigned data_fifo_count
 );
 
   // Hold a read until the scratchpad takes it
@@ -36,6 +38,10 @@ module dv_stream_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n) data_fifo_push |-> data_fifo_in_ready);
   a_scale_room :
   assert property (@(posedge clk) disable iff (!rst_n) scale_fifo_push |-> scale_fifo_in_ready);
+
+  // Reserve room for every word held, so that equal counts mean no data read in flight
+  a_data_resv_covers_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) data_resv >= data_fifo_count);
 
   // Return data only for reads in flight
   a_rsp_expected :
