@@ -18,10 +18,6 @@ module dv_stream_lane
     ),
     localparam int unsigned TAG_W = SHARED ? 2 : 1,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1),
-    // Words a lane holds before the first K-step from an idle array. Three
-    // words carry an MX floating-point operand for six K-steps, about one
-    // read's round trip through the scratchpad.
-    localparam int unsigned FILL_WORDS = 3,
     localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1)
 ) (
     input  logic                            clk,
@@ -136,6 +132,7 @@ module dv_stream_lane
   logic                            data_fifo_valid;
   logic                            data_fifo_pop;
   logic        [ DATA_COUNT_W-1:0] data_fifo_count;
+  logic        [ DATA_COUNT_W-1:0] fill_words;
   logic        [   SPM_WORD_W-1:0] data_fifo_data;
   // Room is reserved before the read, and the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -342,9 +339,20 @@ module dv_stream_lane
       .count    (data_fifo_count)
   );
 
-  // Report the read-ahead filled at FILL_WORDS words held, or once no data
-  // read is left to make and none is in flight
-  assign lane_issue_fill = (data_fifo_count >= DATA_COUNT_W'(FILL_WORDS)) ||
+  // Hold words for about six more K-steps, one read's round trip through the
+  // scratchpad, before the first K-step from an idle array. MXINT8 and BF16
+  // lanes read at most one word every four K-steps, meet few other lanes on
+  // their banks and skip the wait.
+  always_comb begin
+    case (unpack_tile.fmt)
+      FMT_MXINT8, FMT_BF16: fill_words = '0;
+      default:              fill_words = DATA_COUNT_W'(3);
+    endcase
+  end
+
+  // Report the read-ahead filled, or complete once no data read is left to
+  // make and none is in flight
+  assign lane_issue_fill = (data_fifo_count >= fill_words) ||
       ((data_resv_q == data_fifo_count) && !(data_req_want && data_credit));
 
   dv_fifo #(
