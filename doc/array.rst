@@ -411,6 +411,18 @@ half a block. Tiles of different descriptors and different modes follow
 each other without a gap when the next descriptor has been issued to the
 engine in time.
 
+A tile that starts while the array has nothing queued waits longer. Its
+first K-step also waits until every lane has, beyond the block it is
+unpacking, three more words of its row in its FIFO, or has received every
+word of the tiles it has queued. That is about six K-steps, one read's
+round trip through the scratchpad. MXINT8 and BF16 lanes read at most one
+word every four K-steps and skip this wait. The lanes of a new job all
+start reading at once and meet on the same banks, and a lane that started
+with a single block could fall behind a few tens of K-steps into the job.
+Each lane reads the scales of its later tiles only in cycles in which it
+has no data read to make, so that the first data words of a job are not
+queued behind them.
+
 A PE shows one finished tile at a time, so a tile's last block starts only
 after every row of the tile before it has been read by the drain. The drain
 reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
@@ -430,11 +442,11 @@ never drops ready, on a GEMM of
 Format pair                    K      K-steps     Busy cycles  MACs per
                                       per tile    of the array cycle [#]_
 ============================== ====== =========== ============ ==========
-MXINT8 x MXINT8                512    128         100%         465
+MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          99.6%        1,633
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,649
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -450,11 +462,11 @@ tile's drain.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
-per tile) measured 100% busy, 1,552 MACs per cycle from issue to done. A
+per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
 DWCONV tile has one K-step per tap, and every tap costs each lane two
 scratchpad reads (the pixel's word and its scale word), so DWCONV is bound
 by the lanes' ports at one tap every two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
-to done) and a 3x3 one 36% (31 MACs per cycle), where the 9-step tiles are
+to done) and a 3x3 one 37% (31 MACs per cycle), where the 9-step tiles are
 also bound by the drain.
 
 Transposed BF16 operands keep the BF16 rate. The testbench ran a BF16 GEMM
