@@ -16,8 +16,8 @@ module dv_stream_transpose
     localparam int unsigned SLICE_IDX_W = (SLICES > 1) ? $clog2(SLICES) : 1,
     localparam int unsigned SEG_PTR_W = $clog2(SEG_DEPTH),
     localparam int unsigned RESV_W = $clog2(DEPTH + 1),
-    localparam int unsigned PRIME_ROWS = (READERS > 4 * SLOTS) ? READERS : 4 * SLOTS,
-    localparam int unsigned PRIME_WORDS = PRIME_ROWS / READERS,
+    localparam int unsigned PRIME_ROWS = (READERS > 6 * SLOTS) ? READERS : 6 * SLOTS,
+    localparam int unsigned PRIME_WORDS = (PRIME_ROWS + READERS - 1) / READERS,
     localparam int unsigned PRIME_W = $clog2(PRIME_WORDS + 1),
     localparam int unsigned PRIME_ROWS_W = $clog2(PRIME_ROWS + 1)
 ) (
@@ -247,10 +247,12 @@ module dv_stream_transpose
   assign free = !out_valid_q || issue_trans_block_ready;
 
   // Start a segment only when every reader holds its words of the first
-  // PRIME_ROWS stored rows. An untransposed lane starts with 4 K-steps in
-  // hand, and without this a reader whose first read met a run of stalls
-  // leaves a gap a few K-steps in. A word counts in the cycle it arrives,
-  // because the first K-step only takes words that are already held.
+  // PRIME_ROWS stored rows (6 K-steps). A B reader must deliver a word every
+  // two cycles, and one that starts with only 4 K-steps in hand runs dry
+  // when a run of stalls follows its first reads. The wait ends on a B
+  // reader's third word, two cycles after an untransposed lane's first. A
+  // word counts in the cycle it arrives, because the first K-step only takes
+  // words that are already held.
   always_comb begin
     primed = 1'b1;
     for (int r = 0; r < READERS; r++) begin

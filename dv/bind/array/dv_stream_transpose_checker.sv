@@ -41,9 +41,9 @@ module dv_stream_transpose_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[r] |-> data_room[r]);
   end
 
-  // Keep room for the words a tile waits for before its first K-step, or
-  // the stage would never start it
-  localparam int unsigned PRIME_WORDS = (LANES >= 16) ? 1 : 16 / LANES;
+  // Keep room for the words of the first 24 stored rows, which a tile waits
+  // for before its first K-step, or the stage would never start it
+  localparam int unsigned PRIME_WORDS = (24 + LANES - 1) / LANES;
 
   a_prime_fits :
   assert property (@(posedge clk) disable iff (!rst_n) PRIME_WORDS <= DEPTH);
