@@ -2,6 +2,7 @@
 
 import itertools
 import os
+import random
 
 import cocotb
 import numpy as np
@@ -30,6 +31,9 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 # Minimum K-steps per tile for full rate, as the specification states them
 MIN_STEPS_ZERO = 28
 MIN_STEPS_LOAD = 28
+
+# Seeds of the scratchpad stall streams of transpose_rate
+TRANSPOSE_STALL_SEEDS = (35, 61)
 
 
 def dims(dut):
@@ -163,10 +167,16 @@ async def gemm_k_tail_e2m1_e5m2(dut):
     await run_cases(dut, engine, cases, "k tail", 100000)
 
 
-async def measure(dut, engine, fmt_a, fmt_b, k, stall, label, trans_a=0, trans_b=0, banks=False):
-    """Run one long GEMM alone and log its rates."""
+async def measure(dut, engine, fmt_a, fmt_b, k, stall, label, trans_a=0, trans_b=0, banks=False, stall_seed=None):
+    """Run one long GEMM alone and log its rates.
+
+    With ``stall_seed`` the scratchpad ports draw their ready and jitter from
+    a stream of their own with that seed, so that the run does not depend on
+    the runs before it.
+    """
     rows, cols = engine.rows, engine.cols
     await engine.wait_idle(1000)
+    engine.spm.rng = engine.rng if stall_seed is None else random.Random(stall_seed)
     engine.spm.stall = stall
     engine.spm.read_jitter = engine.spm.write_jitter = 2 if stall else 0
     engine.spm.banks = banks
@@ -701,19 +711,26 @@ async def transpose_rate(dut):
     busy = {}
     runs = [("ideal", 0, 0), ("ideal", 1, 0), ("ideal", 0, 1), ("ideal", 1, 1), ("stall", 0, 0), ("stall", 1, 1),
             ("banks", 0, 0), ("banks", 1, 1)]
+    # Add stall streams of fixed seeds whose first cycles can empty a B reader
+    for stall_seed in TRANSPOSE_STALL_SEEDS:
+        runs += [(f"stall seed {stall_seed}", trans_a, trans_b) for trans_a, trans_b in ((0, 0), (1, 0), (0, 1), (1, 1))]
     for mode, trans_a, trans_b in runs:
         label = f"BF16 {transposed_name(GemmCase(bf16, bf16, 1, 1, 1, trans_a=trans_a, trans_b=trans_b))} {mode}"
-        stall = 0.2 if mode == "stall" else 0.0
+        stall = 0.2 if mode.startswith("stall") else 0.0
+        stall_seed = int(mode.split()[-1]) if mode.startswith("stall seed") else None
         busy[(mode, trans_a, trans_b)] = await measure(dut, engine, bf16, bf16, 1024, stall, label, trans_a, trans_b,
-                                                       banks=mode == "banks")
+                                                       banks=mode == "banks", stall_seed=stall_seed)
     engine.spm.banks = False
+    slower = []
     for mode, trans_a, trans_b in runs:
         plain = busy[(mode, 0, 0)]
         if (trans_a, trans_b) != (0, 0):
             value = busy[(mode, trans_a, trans_b)]
             name = transposed_name(GemmCase(bf16, bf16, 1, 1, 1, trans_a=trans_a, trans_b=trans_b))
-            dut._log.info("TRANSPOSE RATE %s %s: busy %.3f against %.3f untransposed", mode, name, value, plain)
-            assert value >= plain, f"{mode} {name}: busy {value:.3f} below untransposed {plain:.3f}"
+            dut._log.info("TRANSPOSE RATE %s %s: busy %.4f against %.4f untransposed", mode, name, value, plain)
+            if value < plain:
+                slower.append(f"{mode} {name}: busy {value:.4f} below untransposed {plain:.4f}")
+    assert not slower, "; ".join(slower)
 
 
 async def store_conv(dut, engine, case, depthwise, gemm, expected, label):
