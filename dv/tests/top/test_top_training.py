@@ -316,7 +316,7 @@ async def transpose(dut):
 
 @cocotb.test()
 async def transpose_rate(dut):
-    """A long BF16 GEMM with both operands transposed takes no more cycles than the same GEMM stored row by row."""
+    """A long BF16 GEMM with both operands transposed takes at most 2 cycles more than the same GEMM stored row by row."""
     env = Env(dut, config=MemoryConfig())
     await env.start()
     expect((env.rows, env.cols, env.training) == (16, 8, 1), "this test needs the shipped 16x8 training build")
@@ -352,8 +352,12 @@ async def transpose_rate(dut):
         ideal = m * n * k // (env.rows * env.cols * 4)
         dut._log.info("BF16 M=%d N=%d K=%d %s: %d cycles from JOB to record, %d K-step cycles at full rate, %d outputs within the bound",
                       m, n, k, label, cycles[label], ideal, checked)
-    expect(cycles["transposed"] <= cycles["row by row"], f"the transposed GEMM took {cycles['transposed']} cycles, the same GEMM row by row {cycles['row by row']}")
-    dut._log.info("transposed %d cycles, row by row %d, %.0f s", cycles["transposed"], cycles["row by row"], time.monotonic() - started)
+    # Allow the start latency that the specification gives transposed reads
+    start_cycles = 2
+    dut._log.info("transposed %d cycles, row by row %d, limit %d, %.0f s", cycles["transposed"], cycles["row by row"],
+                  cycles["row by row"] + start_cycles, time.monotonic() - started)
+    expect(cycles["transposed"] <= cycles["row by row"] + start_cycles,
+           f"the transposed GEMM took {cycles['transposed']} cycles, more than {start_cycles} over the same GEMM row by row ({cycles['row by row']})")
 
 
 # Backward pass in one job
