@@ -82,16 +82,27 @@ and the B stage keeps that half. The stage collects the words of stored
 rows ``4b`` to ``4b + 3`` from four readers and hands every lane the four
 elements of its own row or column as K-step ``b``, one K-step per cycle.
 The first K-step of a tile waits until every reader holds its words of the
-tile's first 16 stored rows (the first 4 K-steps), or receives the last of
-them in that cycle, as an untransposed lane starts with a whole word of 4
-K-steps. Without this wait a reader whose first read meets a run of stalls
-leaves a gap a few K-steps into the tile. Each reader sends its first read
-in the cycle its tile arrives, as a lane does.
+tile's first 24 stored rows (the first 6 K-steps), or receives the last of
+them in that cycle. A tile with fewer stored rows waits for all of them.
+Each reader sends its first read in the cycle its tile arrives, as a lane
+does. A B reader must then deliver one word every two cycles, so a reader
+that started with only its words of the first 4 K-steps could run dry a
+few K-steps into the tile when a run of stalls on its port follows its
+first reads. The two further K-steps give it time to catch up.
+
+The wait costs start latency. A reader takes one read per cycle while its
+port is ready and its words return in order, one per cycle. The wait
+therefore ends on the third word of each B reader and the second word of A
+readers 0 to 7, at most two cycles after an untransposed lane receives the
+first word that it starts on. Later tiles find their words already read
+ahead. With the shipped 16 by 8 array, a transposed GEMM whose reads are
+not held back by ready takes at most 2 cycles more from issue to retirement
+than the same GEMM untransposed.
 
 ================================ =========================================
 Buffer                           Size
 ================================ =========================================
-Words per reader, in flight or   6 of 256 bits for A, 16 of 128 bits
+Words per reader, in flight or   8 of 256 bits for A, 16 of 128 bits
 waiting                          for B
 K-step assembly register         4 words
 Tiles queued per stage           8, the same as the lanes
@@ -102,7 +113,7 @@ carries one read every four cycles, the load of an untransposed BF16
 operand, and each B lane port one read every two cycles. A read that waits
 for ready holds back the reads behind it on its port, and a B port, which
 is twice as busy, takes twice as long to catch up after a run of stalls,
-so a B reader holds 16 words against 6 for an A reader. Each side requests
+so a B reader holds 16 words against 8 for an A reader. Each side requests
 16 consecutive stored rows in every four cycles, and each bank serves one of
 them per cycle. Stored row ``k`` of a tile is word ``w0 + k * P``, where
 ``P`` is the pitch in words, so the pitch decides how these rows spread over
@@ -130,7 +141,9 @@ banks when both operands are transposed.
 
 In a reduced build with ``L`` lanes on a side and ``L`` below 4, that side's
 stage reads at most ``L`` words per cycle, so a transposed operand there runs
-at no more than ``L / 4`` of the full rate.
+at no more than ``L / 4`` of the full rate. With ``L`` below 8 each reader
+waits for ``ceil(24 / L)`` words before the first K-step, so the start takes
+longer than in the shipped array.
 
 GEMM result
 ~~~~~~~~~~~
@@ -237,6 +250,14 @@ A transposed operand (training build) is read as ``K`` stored rows of
 so its rows as read run from ``a_addr`` to ``a_addr + (K - 1) * a_pitch +
 32 * ceil(2 * M / 32) - 1`` (likewise for B). The scratchpad rule of
 ``ERR_FIELD`` applies to that range.
+
+Every pitch that is a multiple of 32 is legal for a transposed operand,
+including 0 and pitches shorter than a stored row, so stored rows can
+coincide or overlap. Each element is still read from the bytes at its own
+address, A[m][k] at ``a_addr + k * a_pitch + 2 * m`` (likewise for B). With
+a pitch of 0 every stored row reads the same bytes, so A[m][k] is the same
+for every k, and overlapping stored rows read their shared bytes for each
+row that covers them.
 
 The GEMM footprint that the command processor compares is the union of the
 A and B rows as read (for a transposed operand, the range above), both
@@ -471,18 +492,29 @@ Operands            Model          Busy cycles  MACs per       Untransposed
                                    of the array cycle          busy
 =================== ============== ============ ============== ============
 A transposed        Ideal          100%         489            100%
-B transposed        Ideal          100%         489            100%
-Both transposed     Ideal          100%         489            100%
+B transposed        Ideal          100%         488            100%
+Both transposed     Ideal          100%         488            100%
 Both transposed     20% stalls     100%         485            100%
-Both transposed     Banks          100%         488            100%
+Both transposed     Banks          100%         487            100%
 =================== ============== ============ ============== ============
 
 The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
-done in the three models. The same GEMM under 20% stalls on three further
-random streams was 100% busy untransposed and with A or both transposed,
-but 100%, 99.9% and 99.6% busy with B alone transposed. A B port carries a
-read every two cycles, so a run of stalls on one B port in the first cycles
-of a job can still empty that reader before its read-ahead has built up.
+done in the three models. The testbench also runs every mode under 20%
+stalls on two streams of fixed seeds, 35 and 61. They are the two of 54
+streams searched on which a B reader that starts with only its words of
+the first 16 stored rows runs dry, and B alone or both transposed were then
+99.9% busy (seed 35) and 99.8% busy (seed 61). With the wait for 24 stored
+rows every run is 100% busy:
+
+====== ============ ============ ============ ============
+Seed   Untransposed A transposed B transposed Both
+====== ============ ============ ============ ============
+35     100%         100%         100%         100%
+61     100%         100%         100%         100%
+====== ============ ============ ============ ============
+
+The wait does not bound the stalls that a reader can ride out. A longer
+run of stalls on one B port early in a tile can still empty that reader.
 The bank table under `Transposed operands`_ comes
 from the address mapping, not from a run, and the same pitch rule applies to
 the rows of an untransposed operand, whose 16 lanes each read one word every
