@@ -114,15 +114,16 @@ regression today.
      - Each side has a transpose stage that reads four stored rows per
        cycle, spread over every lane port of that side, and builds one
        K-step for all lanes per cycle. Each reader holds 32 cycles of
-       stored rows, and a tile starts once every reader holds its first
-       rows, so random stalls are ridden out as in a lane.
+       stored rows, and a tile starts once every reader holds its words
+       of the first 24 stored rows, so random stalls are ridden out as in
+       a lane, at up to 2 cycles of start latency.
      - ``array_transpose``, ``array_transpose_rate`` (100% busy transposed
-       and untransposed with ideal, 20%-stall and 32-bank models),
+       and untransposed with ideal, 20%-stall and 32-bank models, and on
+       stall seeds 35 and 61 in every mode),
        ``top_transpose``, ``top_transpose_rate``, ``top_transpose_limits``,
        ``top_backward_chain``
-     - Runs; with B alone transposed two of three further stall streams
-       run by hand lose K-steps at the start (0.999 and 0.996, a known
-       issue)
+     - Runs; seeds 35 and 61 lost K-steps with B transposed under a wait
+       for 16 stored rows
    * - 11
      - Depthwise convolution reads a new pixel word per tap per row and is
        bound by scratchpad reads at about one tap per PE per cycle.
