@@ -136,12 +136,14 @@ module dv_array_drain
     end
   end
 
+  // Mark a descriptor's last stored row, not the last PE row of its last
+  // tile. The writer holds that row for room in the retire queue.
   always_ff @(posedge clk) begin
     if (row_read) begin
       read_phase0_q        <= array_drain_phase0[row_q];
       read_phase1_q        <= array_drain_phase1[row_q];
       read_row_q.index     <= tile_head.index;
-      read_row_q.desc_last <= tile_head.desc_last && row_last;
+      read_row_q.desc_last <= tile_head.desc_last && (5'(row_q) == tile_head.rows - 5'd1);
       read_row_q.write     <= (5'(row_q) < tile_head.rows);
       read_row_q.addr      <= row_addr;
       read_row_q.mem       <= tile_head.mem;
