@@ -85,5 +85,8 @@ bind dv_array_writer dv_array_writer_checker u_dv_array_writer_checker (
     .done_valid    (writer_cmd_done_valid),
     .head_error    (head_error),
     .fault_ready   (mem_fault_ready),
-    .last_row_held (last_row_held)
+    .last_row_held (last_row_held),
+    .write_take    (req_take || mem_take),
+    .retire_push   (retire_push),
+    .retire_full   (!retire_in_ready)
 );

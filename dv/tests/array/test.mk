@@ -78,7 +78,7 @@ $(eval $(call array_test,array_out_mem_rate,out_mem_rate,35))
 array_out_mem_rate_MODULE := test_array_writer
 array_out_mem_rate_PARAMS := TRAINING=1
 array_out_mem_rate_TIMEOUT := 1800
-$(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|sequence_stall|long_store_error,36))
+$(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|out_mem_retire_partial|sequence_stall|long_store_error,36))
 array_out_mem_writer_MODULE := test_array_writer
 array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1
 array_out_mem_writer_TIMEOUT := 900

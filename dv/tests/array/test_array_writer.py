@@ -180,6 +180,58 @@ async def out_mem_retire_full(dut):
 
 
 @cocotb.test()
+async def out_mem_retire_partial(dut):
+    """Short GEMMs whose last stripe has fewer rows than the array fill the
+    retire queue, and each fifth descriptor's last store still waits for the
+    descriptor four ahead to retire."""
+    rows, cols = dims(dut)
+    assert int(dut.TRAINING.value) == 1, "out_kind 1 needs the training build"
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 43)
+    engine.axi.delay = (WRITE_LATENCY, WRITE_LATENCY)
+    probe = WriterProbe(dut)
+    cocotb.start_soon(probe.run(engine))
+    rng = np.random.default_rng(SEED + 43)
+    alloc = Allocator()
+    cases = []
+    # Leave the last PE rows of every descriptor's last tile without a store
+    for index in range(8):
+        fmt_a, fmt_b = ((fm.FMT_E4M3, fm.FMT_E2M1), (fm.FMT_MXINT8, fm.FMT_MXINT8))[index % 2]
+        m = (index % 2) * rows + 1 + index % (rows - 1)
+        case = GemmCase(fmt_a, fmt_b, m, cols + 1, 64, panel=1 + index % 2, out_kind=1,
+                        out_mem_addr=0x9_0000_0000 + index * 0x1_0000, out_pitch=0x100)
+        place_gemm(engine.spm, case, alloc, rng)
+        cases.append((case, expected_c(engine.spm, case)))
+    dut._log.info("issuing %d GEMMs of M %s at %d-cycle write latency", len(cases),
+                  ", ".join(str(case.m) for case, _ in cases), WRITE_LATENCY)
+    for index, (case, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(len(cases), 100000)
+    await engine.wait_idle(2000)
+
+    # Check retire order and results
+    order = [d[0] for d in engine.done]
+    assert order == list(range(len(cases))), f"retired in order {order}"
+    assert not any(d[1] for d in engine.done), "done reported an error"
+    done_cycle = {d[0]: d[2] for d in engine.done}
+    for index, (case, expected) in enumerate(cases):
+        check_results(dut, engine, case, expected, f"descriptor {index}")
+        assert last_answer(engine, case) < done_cycle[index], f"descriptor {index} retired before its stores"
+
+    # Check that no last store went while four descriptors waited
+    assert probe.held > 0, "no last row waited for room in the retire queue"
+    early = []
+    for index in range(4, len(cases)):
+        last = store_cycles(engine, cases[index][0], cols)[-1]
+        dut._log.info("descriptor %d: last store at cycle %d, descriptor %d retired at %d", index, last, index - 4,
+                      done_cycle[index - 4])
+        if last < done_cycle[index - 4]:
+            early.append(f"descriptor {index} at cycle {last}, before descriptor {index - 4} retired at "
+                         f"{done_cycle[index - 4]}")
+    assert not early, "last store while four waited: " + "; ".join(early)
+
+
+@cocotb.test()
 async def sequence_stall(dut):
     """A descriptor that waits 6,000 cycles for its stores holds back the
     scratchpad writes of the next once 1,024 of them have been issued."""
