@@ -57,6 +57,10 @@ module dv_array_writer_checker (
   a_last_write_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush) write_take && retire_push |-> !retire_full);
 
+  // Write issued while four descriptors wait
+  c_early_write :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) write_take && retire_full);
+
   // Last row waiting for room in the retire queue
   c_last_row_held :
   cover property (@(posedge clk) disable iff (!rst_n || flush) last_row_held);
