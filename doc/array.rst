@@ -618,8 +618,10 @@ the last row of its last tile has been committed to the scratchpad, or with
 writes the rows of the next descriptor while the writes of earlier ones are
 still waiting for their commit or B response, so the array does not wait for
 the write latency. Up to four descriptors can wait to retire this way.
-While four wait, the last row of the next descriptor waits for the first of
-them to retire, and the rows behind it wait too. Descriptors retire in
+While four wait, the last row that the next descriptor stores waits for
+the first of them to retire, and the rows behind it wait too. That is the
+last output row of its last tile, which is not the array's last row when M
+is not a multiple of the array's rows. Descriptors retire in
 issue order. After a descriptor retires with a store error, the engine
 reports no further descriptor until the abort.
 
