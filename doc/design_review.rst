@@ -343,3 +343,60 @@ regression today.
      - ``make synth`` (+8.4 ps), ``array_dwconv``, ``array_dwconv_bf16``,
        ``top_dwconv``
      - Runs; ``make synth`` outside CI
+   * - 33
+     - A DMA descriptor taken in the same cycle as an SLVERR or DECERR of
+       an earlier one was not killed. It issued its bursts inside the
+       aborted job, so a later store wrote system memory.
+     - High
+     - The descriptor slot taken in the error cycle is killed with the
+       later ones, and the DMA checker asserts that no done follows an
+       error done before the abort.
+     - ``dma_error_take`` (48 offers), ``top_dma_error_take`` (82
+       offsets; the old RTL fails 4), ``dma_long_trip``
+     - Runs
+   * - 34
+     - ``DESC_RETIRED`` after an aborted job depended on how many
+       descriptors of other queues had finished before the abort, so no
+       model could predict it and no test compared it.
+     - Medium
+     - The counter grows by a job's length at the B response of its
+       status 0 record and not at all for an aborted job. The model
+       predicts it for every ring, and a command-processor assertion ties
+       each increment to the job's length.
+     - ``top_dma_errors``, ``top_ring_faults``, the command-processor abort
+       tests, every netlist ring (``make gate-test``)
+     - Runs; the netlist rings outside CI
+   * - 35
+     - The operand lanes of a GEMM that starts after another met on one
+       half of the banks in its first K-steps, because every lane first
+       read the scales of four tiles and the first K-step started with a
+       single block in the slowest lane. Gaps of 1 to 4 cycles followed, 14
+       to 50 K-steps in.
+     - Medium
+     - A lane reads a later tile's scales only in cycles without a data
+       read, and a tile that starts from an idle array waits until every
+       MX floating-point lane holds three words beyond its block (2 cycles
+       of start latency).
+     - ``top_dma_under_gemm`` (busy 1.0000 beside the loads and alone),
+       ``array_rate``, ``top_perf``
+     - Runs
+   * - 36
+     - With M not a multiple of the array's rows, the drain marked a PE
+       row that stores nothing as the descriptor's last, so the retire
+       queue held that row while the descriptor's real last row went out
+       with four descriptors waiting.
+     - Medium
+     - The drain marks the last row that the descriptor stores. The
+       writer checker asserts that a descriptor's last write waits for
+       room in the retire queue.
+     - ``top_retire_queue``, ``array_out_mem_writer``
+       (``out_mem_retire_partial``)
+     - Runs
+   * - 37
+     - The specification did not say whether a transposed operand with a
+       pitch of 0, or with stored rows that overlap, is legal.
+     - Low
+     - Both are legal, and each element reads the bytes at its own
+       address.
+     - ``top_transpose_limits``
+     - Runs
