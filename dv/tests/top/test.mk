@@ -167,3 +167,8 @@ $(eval $(call top_dma2_test,top_dma2_2,232))
 
 # Errors of a DMA load and of a DMA store swept across the offer of the next DMA descriptor
 $(eval $(call top_module_test,top_dma_error_take,dma_error_take,161,0,test_top_dma_error_take))
+
+# Errors swept cycle by cycle against each other, register clears, the watchdog and the end of a job
+$(eval $(call top_module_test,top_error_engine_races,engine_races,171,0,test_top_error_races))
+$(eval $(call top_module_test,top_error_clear_races,clear_races,172,0,test_top_error_races))
+$(eval $(call top_module_test,top_error_watchdog_races,watchdog_races,173,0,test_top_error_races))

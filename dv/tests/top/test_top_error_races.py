@@ -1,0 +1,583 @@
+"""Errors that meet each other, register writes and the end of a job"""
+
+import time
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from model import encode as enc
+from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
+from model.memory import RESP_DECERR, RESP_SLVERR
+from tb.axi_memory import MemoryConfig
+from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes
+
+RING_BASE = 0x0100_0000
+RING_ENTRIES = 1024
+RECORDS = 0x0200_0000
+BAD_RECORDS = 0x0300_0000
+SOURCE = 0x8000_0000
+AREA_BYTES = 0x1_0000
+
+SPM_VEC_SRC = 0x0000
+SPM_VEC_DST = 0x2000
+SPM_LOAD_DST = 0x3000
+SPM_CLEAN = 0x3800
+VEC_COLS = 16
+VEC_PITCH = 64
+VEC_ROWS = 40
+CLEAN_BYTES = 0x100
+
+READ_IDS = 32
+RECORD_ID = 32
+IRQ_RECORD_ERROR = 1 << 3
+MIN_SIDE = 6
+
+# Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
+DONE_FLAGS_W = 4
+DONE_ADDR_W = 64
+DONE_CODE_W = 8
+CMD_INDEX_SHIFT = 32 + 512
+
+
+def find_all(root, name, depth=4):
+    """Every instance of a bound checker name below root."""
+    found = []
+    todo = [(root, 0)]
+    while todo:
+        handle, level = todo.pop()
+        try:
+            found.append(handle[name])
+        except (AttributeError, KeyError, IndexError, TypeError):
+            pass
+        if level == depth:
+            continue
+        for child in handle:
+            kind = type(child).__name__
+            if kind == "HierarchyObject":
+                todo.append((child, level + 1))
+            elif kind == "HierarchyArrayObject":
+                todo.extend((element, level + 1) for element in child)
+    return found
+
+
+@dataclass
+class Events:
+    errors: list = field(default_factory=list)
+    issues: list = field(default_factory=list)
+    retires: list = field(default_factory=list)
+    r_errors: list = field(default_factory=list)
+    b_beats: list = field(default_factory=list)
+    aw_record: list = field(default_factory=list)
+    lite_writes: list = field(default_factory=list)
+    irq: list = field(default_factory=list)
+
+
+class Probe:
+    """Engine retirements and errors at the command queues, and the port events around them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.queues = find_all(env.dut.u_cmd, "u_dv_cmd_queue_checker")
+        if len(self.queues) != 3:
+            env.log.info("scopes of the command processor: %s", [child._name for child in env.dut.u_cmd if "Hierarchy" in type(child).__name__])
+            raise TestFailure(f"found {len(self.queues)} command queue checkers, expected 3")
+        self.events = Events()
+        cocotb.start_soon(self._watch())
+
+    def begin(self):
+        self.events = Events()
+
+    async def _watch(self):
+        dut = self.env.dut
+        last_irq = None
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = self.env.cycle()
+            events = self.events
+
+            # Note issues, retirements and errors of every queue
+            for queue in self.queues:
+                if int(queue.cmd_eng_cmd_valid.value) and int(queue.eng_cmd_cmd_ready.value):
+                    events.issues.append((cycle, int(queue.cmd_eng_cmd.value) >> CMD_INDEX_SHIFT & 0xFFFF))
+                if int(queue.eng_cmd_done_valid.value):
+                    done = int(queue.eng_cmd_done.value)
+                    fault = done >> DONE_FLAGS_W & ((1 << DONE_ADDR_W) - 1)
+                    code = done >> (DONE_FLAGS_W + DONE_ADDR_W) & 0xFF
+                    error = done >> (DONE_FLAGS_W + DONE_ADDR_W + DONE_CODE_W) & 1
+                    index = done >> (DONE_FLAGS_W + DONE_ADDR_W + DONE_CODE_W + 1) & 0xFFFF
+                    events.retires.append((cycle, index))
+                    if error:
+                        events.errors.append((cycle, index, code, fault))
+
+            # Note port events
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                if int(dut.m_axi_rresp.value) >= RESP_SLVERR and int(dut.m_axi_rid.value) < READ_IDS:
+                    events.r_errors.append(cycle)
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                events.b_beats.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == RECORD_ID:
+                events.aw_record.append((cycle, int(dut.m_axi_awaddr.value)))
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                events.lite_writes.append(cycle)
+            irq = int(dut.irq.value)
+            if irq != last_irq:
+                events.irq.append((cycle, irq))
+                last_irq = irq
+
+
+class Rig:
+    """Ring, model and system memory areas shared by the sweeps."""
+
+    def __init__(self, env, model, ring):
+        self.env = env
+        self.model = model
+        self.ring = ring
+        self.rng = env.rng
+        self.job_id = 1
+        self.areas = 0
+
+    def next_job(self, bad_record=False):
+        job_id = self.job_id
+        self.job_id += 1
+        return job_id, (BAD_RECORDS if bad_record else RECORDS) + 64 * job_id
+
+    def area(self):
+        base = SOURCE + self.areas * AREA_BYTES
+        self.areas += 1
+        return base
+
+    def fill(self, addr, count):
+        data = random_bytes(self.rng, count)
+        self.env.load(self.model, addr, data)
+        return data
+
+    def clean_job(self):
+        base = self.area()
+        self.fill(base, CLEAN_BYTES)
+        body = [dma_load(base + 3, SPM_CLEAN, CLEAN_BYTES - 8), dma_store(SPM_CLEAN, base + 0x1005, CLEAN_BYTES - 8)]
+        job_id, record = self.next_job()
+        self.ring.add_job(job_id, body, record)
+        return job_id
+
+    async def post(self, max_cycles=40_000):
+        """Post the new jobs and wait for them, with no comparison."""
+        env, model, ring = self.env, self.model, self.ring
+        forget_records(model)
+        ring.write_to(model.mem)
+        model.tail = ring.tail % ring.entries
+        results = model.run()
+        await env.driver.post(ring.tail)
+        await env.wait_done(model.head, model.halted, max_cycles)
+        return results
+
+
+def forget_records(model):
+    """Leave earlier records out of later image checks, since timing can choose among their allowed outcomes."""
+    for result in model.results:
+        if result.record_written:
+            model.mem.undefine(result.record_addr, 64)
+
+
+def record_words(env, addr):
+    data = env.mem.read(addr, 64)
+    return [int.from_bytes(data[4 * n : 4 * n + 4], "little") for n in range(6)]
+
+
+def record_outcome(env, addr):
+    words = record_words(env, addr)
+    return words[1] & 0xFF, words[1] >> 8 & 0xFF, words[2] & 0xFFFF, words[3] | words[4] << 32
+
+
+async def clear_reports(env, model):
+    await env.write("ERR_CODE", ERR_VALID)
+    await env.write("IRQ_STATUS", IRQ_ALL)
+    model.err_log.valid = False
+    model.irq_status = 0
+    env.irq_seen = 0
+
+
+def vec_source(rng):
+    """FP32 rows with one NaN in the last row, so that a trapping VEC fails as it ends."""
+    values = rng.standard_normal((VEC_ROWS, VEC_COLS)).astype(np.float32)
+    values[-1, VEC_COLS // 2] = np.float32(np.nan)
+    return values.tobytes()
+
+
+def check_offsets(label, offsets, failures, log):
+    missing = [offset for offset in range(-MIN_SIDE, MIN_SIDE + 1) if offset not in offsets]
+    log.info("%s: offsets %s", label, sorted(set(offsets)))
+    if missing:
+        failures.append(f"{label}: offsets {missing} not reached")
+
+
+@cocotb.test()
+async def engine_races(dut):
+    """A DMA read error swept cycle by cycle across a trapping VEC of the same job."""
+    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    await env.start()
+    log = dut._log
+    nrng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    started = time.monotonic()
+
+    # Load the VEC source
+    source = rig.area()
+    env.load(model, source, vec_source(nrng))
+    job_id, record = rig.next_job()
+    ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
+    await env.run(ring, model)
+
+    async def race(latency, resp):
+        """One job of a trapping VEC and a failing one-beat load, then a clean job; returns the probe's events."""
+        base = rig.area()
+        fail = base + 0x2000
+        rig.fill(fail, 64)
+        env.mem.latencies.clear()
+        env.mem.add_latency(fail, fail + 64, read=latency)
+        env.add_error(model, fail, fail + 64, resp, on_write=False)
+        vec = enc.Vec(ops=enc.VEC_RELU, flag_mode=enc.FLAGS_TRAP, rows=VEC_ROWS, cols=VEC_COLS, src_addr=SPM_VEC_SRC, dst_addr=SPM_VEC_DST,
+                      src_pitch=VEC_PITCH, dst_pitch=VEC_PITCH)
+        body = [vec, dma_load(fail, SPM_LOAD_DST, 64)]
+        failing_id, record = rig.next_job()
+        ring.add_job(failing_id, body, record)
+        rig.clean_job()
+        probe.begin()
+        forget_records(model)
+        results = await env.run_more(ring, model, max_cycles=40_000)
+        seen = record_outcome(env, record)
+        allowed = [(o.status, o.error, o.index, o.fault_addr) for o in results[0].outcomes()]
+        return probe.events, seen, allowed, fail, record
+
+    # Calibrate the trap against the VEC issue and the DMA report against its R beat
+    failures = []
+    events, seen, _, fail, _ = await race(3000, RESP_SLVERR)
+    trap = [(cycle, index) for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP]
+    vec_issue = [cycle for cycle, index in events.issues if index == 1]
+    if not trap or not vec_issue or seen[1] != ERR_FP_TRAP:
+        raise TestFailure(f"calibration with a late DMA error: trap {trap}, VEC issue {vec_issue}, record {seen}")
+    trap_delay = trap[0][0] - vec_issue[0]
+    load_ar = [burst.accept for burst in env.mem.reads if burst.addr == fail]
+    ar_delay = load_ar[-1] - vec_issue[0]
+    await clear_reports(env, model)
+    events, seen, _, fail, _ = await race(5, RESP_SLVERR)
+    dma = [cycle for cycle, index, code, _ in events.errors if code in (ERR_DMA_RD_SLVERR, ERR_DMA_RD_DECERR)]
+    if not dma or not events.r_errors or seen[1] != ERR_DMA_RD_SLVERR:
+        raise TestFailure(f"calibration with an early DMA error: DMA reports {dma}, R errors {events.r_errors}, record {seen}")
+    report_delay = dma[0] - events.r_errors[0]
+    await clear_reports(env, model)
+    centre = trap_delay - ar_delay - report_delay
+    log.info("trap %d cycles after the VEC issue, failing AR %d cycles after it, DMA report %d cycles after the R beat; latency %d meets the trap",
+             trap_delay, ar_delay, report_delay, centre)
+
+    # Sweep the DMA error across the trap
+    offsets = []
+    for step in range(-10, 11):
+        latency = max(1, centre + step)
+        resp = RESP_SLVERR if step % 2 == 0 else RESP_DECERR
+        dma_code = ERR_DMA_RD_SLVERR if resp == RESP_SLVERR else ERR_DMA_RD_DECERR
+        problems = []
+        try:
+            events, seen, allowed, fail, record = await race(latency, resp)
+        except TestFailure as error:
+            failures.append(f"latency {latency}: {error}")
+            log.error("latency %d: %s", latency, error)
+            await clear_reports(env, model)
+            continue
+
+        # Time both errors, from the probe or from the calibration when one was not reported
+        issue = next((cycle for cycle, index in events.issues if index == 1), None)
+        trap_at = next((cycle for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP), None)
+        dma_at = next((cycle for cycle, index, code, _ in events.errors if code == dma_code), None)
+        if trap_at is None and issue is not None:
+            trap_at = issue + trap_delay
+        if dma_at is None and events.r_errors:
+            dma_at = events.r_errors[0] + report_delay
+        if trap_at is None or dma_at is None:
+            problems.append(f"error times unknown: trap {trap_at}, DMA {dma_at}")
+            offset = None
+        else:
+            offset = dma_at - trap_at
+            offsets.append(offset)
+
+            # Check the rule directly: the earlier error, and the DMA one in a tie
+            expected = (STATUS_ABORTED, dma_code, 2, fail) if offset <= 0 else (STATUS_ABORTED, ERR_FP_TRAP, 1, 0)
+            if seen != expected:
+                problems.append(f"record {seen}, the rule gives {expected}")
+        if seen not in allowed:
+            problems.append(f"record {seen} is none of the model's {allowed}")
+        where = "?" if offset is None else f"{offset:+d}"
+        if problems:
+            failures.append(f"DMA error {where} cycles from the trap (latency {latency}): " + "; ".join(problems))
+            log.error("DMA error %s cycles from the trap (latency %d) FAILED: %s", where, latency, "; ".join(problems))
+        else:
+            log.info("DMA error %s cycles from the trap (latency %d): record code 0x%02x index %d, registers and memory match", where, latency, seen[1], seen[2])
+        await clear_reports(env, model)
+
+    check_offsets("DMA error against the trap", offsets, failures, log)
+    log.info("engine races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def clear_races(dut):
+    """W1C writes of IRQ_STATUS and ERR_CODE swept across the B response of a record that gets SLVERR."""
+    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    await env.start()
+    log = dut._log
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    env.add_error(model, BAD_RECORDS, BAD_RECORDS + 0x10_0000, RESP_SLVERR, on_read=False)
+    rig.clean_job()
+    await env.run(ring, model)
+    await env.write("IRQ_ENABLE", IRQ_RECORD_ERROR)
+    started = time.monotonic()
+
+    async def seed_reports():
+        """A job whose record fails, left in the log and IRQ_STATUS."""
+        job_id, record = rig.next_job(bad_record=True)
+        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record)
+        env.mem.latencies.clear()
+        await rig.post()
+        env.compare_records(model.results[-1:])
+        err = await env.read("ERR_CODE")
+        irq = await env.read("IRQ_STATUS")
+        if err & 0xFF != ERR_RECORD_SLVERR or not irq & IRQ_RECORD_ERROR:
+            raise TestFailure(f"record error not reported: ERR_CODE 0x{err:x}, IRQ_STATUS 0x{irq:x}")
+        return job_id
+
+    async def race(register, latency, clear_after):
+        """Seed the reports, then clear one register near the B response of the next failing record."""
+        await env.write("ERR_CODE", ERR_VALID)
+        await env.write("IRQ_STATUS", IRQ_ALL)
+        model.err_log.valid = False
+        model.irq_status = 0
+        prior = await seed_reports()
+        job_id, record = rig.next_job(bad_record=True)
+        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record)
+        env.mem.latencies.clear()
+        env.mem.add_latency(record, record + 64, write=latency)
+        probe.begin()
+
+        async def clear():
+            while not any(addr == record for _, addr in probe.events.aw_record):
+                await FallingEdge(dut.clk)
+            for _ in range(clear_after):
+                await FallingEdge(dut.clk)
+            value = IRQ_RECORD_ERROR if register == "IRQ_STATUS" else ERR_VALID
+            await env.write(register, value)
+
+        clearing = cocotb.start_soon(clear())
+        results = await rig.post()
+        await clearing
+        await env.compare(model, results, registers=False)
+        events = probe.events
+        b_at = next((cycle for cycle, ident, resp in events.b_beats if ident == RECORD_ID and resp == RESP_SLVERR), None)
+        w_at = events.lite_writes[-1] if events.lite_writes else None
+        err = await env.read("ERR_CODE")
+        err_job = await env.read("ERR_JOB")
+        irq = await env.read("IRQ_STATUS")
+        registers = model.registers()
+        counters = {name: await env.read(name) for name in ("JOBS_DONE", "JOBS_ABORTED", "DESC_RETIRED")}
+        return prior, job_id, record, b_at, w_at, err, err_job, irq, events, registers, counters
+
+    # Calibrate the clear and the set against the ports, from the irq output
+    failures = []
+    clear_after = 20
+    set_delay = clear_delay = None
+    for latency in (2, 80):
+        _, _, _, b_at, w_at, _, _, irq, events, _, _ = await race("IRQ_STATUS", latency, clear_after)
+        falls = [cycle for cycle, value in events.irq if value == 0]
+        rises = [cycle for cycle, value in events.irq if value == 1]
+        if latency == 2 and falls and b_at is not None and w_at is not None:
+            clear_delay = falls[-1] - 1 - w_at
+        if latency == 80 and falls and rises and b_at is not None and w_at is not None:
+            clear_delay = falls[-1] - 1 - w_at
+            set_delay = rises[-1] - 1 - b_at
+    if set_delay is None or clear_delay is None:
+        raise TestFailure(f"calibration of the register clear and set failed: clear {clear_delay}, set {set_delay}")
+    log.info("IRQ_STATUS clear takes effect %d cycles after the W handshake and the record error %d cycles after its B", clear_delay, set_delay)
+
+    # Sweep the B response across the write, for each register
+    for register in ("IRQ_STATUS", "ERR_CODE"):
+        offsets = []
+        _, _, _, b_at, w_at, *_ = await race(register, 40, clear_after)
+        base_latency = 40 - ((b_at + set_delay) - (w_at + clear_delay))
+        for step in range(-8, 9):
+            latency = max(1, base_latency + step)
+            prior, job_id, record, b_at, w_at, err, err_job, irq, events, registers, counters = await race(register, latency, clear_after)
+            problems = []
+            if b_at is None or w_at is None:
+                problems.append(f"B response {b_at}, register write {w_at}")
+                offset = None
+            else:
+                offset = (b_at + set_delay) - (w_at + clear_delay)
+                offsets.append(offset)
+                kept = offset >= 0
+                if register == "IRQ_STATUS":
+                    expected = IRQ_RECORD_ERROR if kept else 0
+                    if irq & IRQ_RECORD_ERROR != expected:
+                        problems.append(f"IRQ_STATUS 0x{irq:x}, RECORD_ERROR should be {int(kept)}")
+                    falls = [cycle for cycle, value in events.irq if value == 0]
+                    if offset == 0 and falls:
+                        problems.append(f"irq fell at {falls} although the set met the clear")
+                else:
+                    expected = (ERR_VALID | ERR_RECORD_SLVERR, job_id) if kept else (0, 0)
+                    if (err, err_job) != expected:
+                        problems.append(f"ERR_CODE 0x{err:x} job {err_job}, expected 0x{expected[0]:x} job {expected[1]} (prior job {prior})")
+            for name, value in counters.items():
+                if value != registers[name]:
+                    problems.append(f"{name} {value} expected {registers[name]}")
+            where = "?" if offset is None else f"{offset:+d}"
+            if problems:
+                failures.append(f"{register} clear, record error {where} cycles from it: " + "; ".join(problems))
+                log.error("%s clear, record error %s cycles from it (latency %d) FAILED: %s", register, where, latency, "; ".join(problems))
+            else:
+                log.info("%s clear, record error %s cycles from it (latency %d): ERR_CODE 0x%x, IRQ_STATUS 0x%x as the rule gives",
+                         register, where, latency, err, irq)
+        check_offsets(f"{register} clear against the record error", offsets, failures, log)
+
+    log.info("clear races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def watchdog_races(dut):
+    """WATCHDOG swept across a DMA read error and across the last retirement of a clean job."""
+    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    await env.start()
+    log = dut._log
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    rig.clean_job()
+    await env.run(ring, model)
+    started = time.monotonic()
+    failures = []
+
+    async def run_job(body, limit, store_range=None):
+        """One job under a watchdog limit; returns the record, the dispatch cycle and the events."""
+        await env.write("WATCHDOG", limit)
+        job_id, record = rig.next_job()
+        ring.add_job(job_id, body, record)
+        probe.begin()
+        results = await rig.post()
+        seen = record_outcome(env, record)
+        cycles = await env.read64("JOB_CYCLES_LO")
+        b_at = next((cycle for cycle, ident, _ in probe.events.b_beats if ident == RECORD_ID), None)
+        dispatch = None if b_at is None else b_at - cycles
+
+        # Take a watchdog abort into the model, which cannot predict it
+        result = results[0]
+        if seen == (STATUS_ABORTED, ERR_WATCHDOG, 0, 0):
+            if result.status == STATUS_OK:
+                model.jobs_done -= 1
+                model.desc_retired -= result.length
+                model.jobs_aborted += 1
+            model.err_log.valid = False
+            model.err_log.capture(ERR_WATCHDOG, 0, job_id, 0)
+            model.irq_status |= 0b10
+            if store_range is not None:
+                model.mem.undefine(*store_range)
+                model.mem.undefine(record, 64)
+            result.status, result.error, result.index, result.fault_addr = seen
+            result.alternatives = []
+        await env.compare(model, results)
+        await env.write("WATCHDOG", 0)
+        await clear_reports(env, model)
+        return seen, dispatch, probe.events, record
+
+    # Time the DMA error and the last retirement without a watchdog
+    def failing_body():
+        base = rig.area()
+        rig.fill(base, 64)
+        env.mem.latencies.clear()
+        env.mem.add_latency(base, base + 64, read=200)
+        env.add_error(model, base, base + 64, RESP_SLVERR, on_write=False)
+        return [dma_load(base, SPM_LOAD_DST, 64)], base
+
+    def clean_body():
+        base = rig.area()
+        rig.fill(base, 64)
+        env.mem.latencies.clear()
+        env.mem.add_latency(base + 0x1000, base + 0x1040, write=200)
+        return [dma_load(base, SPM_CLEAN, 64), dma_store(SPM_CLEAN, base + 0x1000, 64)], (base + 0x1000, 64)
+
+    body, fail = failing_body()
+    seen, dispatch, events, _ = await run_job(body, 0)
+    errors = [cycle for cycle, _, code, _ in events.errors if code == ERR_DMA_RD_SLVERR]
+    if seen != (STATUS_ABORTED, ERR_DMA_RD_SLVERR, 1, fail) or not errors or dispatch is None:
+        raise TestFailure(f"calibration of the DMA error: record {seen}, reports {errors}, dispatch {dispatch}")
+    error_delay = errors[0] - dispatch
+    body, store = clean_body()
+    seen, dispatch, events, record = await run_job(body, 0)
+    retire = [cycle for cycle, index in events.retires if index == 2]
+    record_aw = [cycle for cycle, addr in events.aw_record if addr == record]
+    if seen[0] != STATUS_OK or not retire or not record_aw or dispatch is None:
+        raise TestFailure(f"calibration of the clean job: record {seen}, store retired {retire}, record AW {record_aw}")
+    retire_delay = retire[0] - dispatch
+    record_delay = record_aw[0] - dispatch
+    log.info("dispatch to DMA error report %d cycles; to last retirement %d and to the record AW %d", error_delay, retire_delay, record_delay)
+
+    # Sweep the limit across the DMA error
+    outcomes = []
+    for limit in range(error_delay - 6, error_delay + 7):
+        body, fail = failing_body()
+        try:
+            seen, dispatch, events, _ = await run_job(body, limit)
+        except TestFailure as error:
+            failures.append(f"watchdog {limit} against the DMA error: {error}")
+            log.error("watchdog %d against the DMA error FAILED: %s", limit, error)
+            continue
+        errors = [cycle for cycle, _, code, _ in events.errors if code == ERR_DMA_RD_SLVERR]
+        at = None if not errors or dispatch is None else errors[0] - dispatch
+        kind = "dma" if seen[1] == ERR_DMA_RD_SLVERR else "watchdog" if seen[1] == ERR_WATCHDOG else f"0x{seen[1]:02x}"
+        outcomes.append((limit, kind, at))
+        log.info("watchdog %d, DMA error reported %s cycles after dispatch: record %s", limit, at, kind)
+
+    # Check the outcome changes once, from watchdog to DMA, and the DMA error wins a tie
+    kinds = [kind for _, kind, _ in outcomes]
+    if any(kind not in ("dma", "watchdog") for kind in kinds):
+        failures.append(f"unexpected records against the DMA error: {outcomes}")
+    switch = [n for n in range(1, len(kinds)) if kinds[n] != kinds[n - 1]]
+    if len(switch) > 1 or (kinds and kinds[-1] != "dma") or (kinds and kinds[0] != "watchdog"):
+        failures.append(f"records against the DMA error do not change once from watchdog to DMA: {outcomes}")
+    ties = [(limit, kind) for limit, kind, at in outcomes if at == limit]
+    log.info("watchdog against the DMA error: first DMA record at limit %s; limit equal to the report cycle %s",
+             next((limit for limit, kind, _ in outcomes if kind == "dma"), None), ties)
+
+    # Sweep the limit across the last retirement and the start of the record write
+    outcomes = []
+    for limit in range(retire_delay - 6, record_delay + 7):
+        body, store = clean_body()
+        try:
+            seen, dispatch, events, record = await run_job(body, limit, store_range=store)
+        except TestFailure as error:
+            failures.append(f"watchdog {limit} against the end of the job: {error}")
+            log.error("watchdog %d against the end of the job FAILED: %s", limit, error)
+            continue
+        retire = [cycle - dispatch for cycle, index in events.retires if index == 2] if dispatch is not None else []
+        kind = "ok" if seen[0] == STATUS_OK else "watchdog" if seen[1] == ERR_WATCHDOG else f"0x{seen[1]:02x}"
+        outcomes.append((limit, kind, retire[0] if retire else None))
+        log.info("watchdog %d, store retired %s cycles after dispatch: record %s", limit, retire, kind)
+    kinds = [kind for _, kind, _ in outcomes]
+    switch = [n for n in range(1, len(kinds)) if kinds[n] != kinds[n - 1]]
+    if any(kind not in ("ok", "watchdog") for kind in kinds) or len(switch) > 1 or (kinds and kinds[-1] != "ok") or (kinds and kinds[0] != "watchdog"):
+        failures.append(f"records against the end of the job do not change once from watchdog to OK: {outcomes}")
+    late = [limit for limit, kind, _ in outcomes if kind == "watchdog" and limit > record_delay]
+    if late:
+        failures.append(f"watchdog abort after the record write began, at limits {late} (record AW {record_delay} cycles after dispatch)")
+    log.info("watchdog against the end of the job: first OK record at limit %s", next((limit for limit, kind, _ in outcomes if kind == "ok"), None))
+
+    log.info("watchdog races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
