@@ -172,3 +172,5 @@ $(eval $(call top_module_test,top_dma_error_take,dma_error_take,161,0,test_top_d
 $(eval $(call top_module_test,top_error_engine_races,engine_races,171,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_clear_races,clear_races,172,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_watchdog_races,watchdog_races,173,0,test_top_error_races))
+$(eval $(call top_module_test,top_error_store_races,store_races,174,1,test_top_error_races))
+$(eval $(call top_module_test,top_error_fetch_races,fetch_races,175,0,test_top_error_races))

@@ -8,9 +8,10 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from model import encode as enc
-from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
+from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, ERR_OUT_WR_SLVERR, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.operands import make_operand
 from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes
 
 RING_BASE = 0x0100_0000
@@ -28,6 +29,12 @@ VEC_COLS = 16
 VEC_PITCH = 64
 VEC_ROWS = 40
 CLEAN_BYTES = 0x100
+SPM_GEMM = 0x4000
+GEMM_M = 8
+GEMM_N = 8
+GEMM_K = 96
+FAIL_ROW = 5
+STORE_LATENCY = 60
 
 READ_IDS = 32
 RECORD_ID = 32
@@ -68,6 +75,7 @@ class Events:
     issues: list = field(default_factory=list)
     retires: list = field(default_factory=list)
     r_errors: list = field(default_factory=list)
+    fetch_errors: list = field(default_factory=list)
     b_beats: list = field(default_factory=list)
     aw_record: list = field(default_factory=list)
     lite_writes: list = field(default_factory=list)
@@ -113,8 +121,11 @@ class Probe:
 
             # Note port events
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
-                if int(dut.m_axi_rresp.value) >= RESP_SLVERR and int(dut.m_axi_rid.value) < READ_IDS:
-                    events.r_errors.append(cycle)
+                if int(dut.m_axi_rresp.value) >= RESP_SLVERR:
+                    if int(dut.m_axi_rid.value) < READ_IDS:
+                        events.r_errors.append(cycle)
+                    else:
+                        events.fetch_errors.append(cycle)
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 events.b_beats.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == RECORD_ID:
@@ -212,12 +223,132 @@ def check_offsets(label, offsets, failures, log):
         failures.append(f"{label}: offsets {missing} not reached")
 
 
+async def sweep_dma_against(env, model, rig, probe, rival, rival_codes, label):
+    """Sweep a one-beat DMA load error cycle by cycle across the error of a rival descriptor placed before it.
+
+    rival() returns the descriptor at position 1 and the fault address its
+    error reports. Returns the failures.
+    """
+    log = env.log
+    ring = rig.ring
+
+    async def race(latency, resp):
+        base = rig.area()
+        fail = base + 0x2000
+        rig.fill(fail, 64)
+        env.mem.latencies.clear()
+        desc, rival_fault = rival()
+        env.mem.add_latency(fail, fail + 64, read=latency)
+        env.add_error(model, fail, fail + 64, resp, on_write=False)
+        failing_id, record = rig.next_job()
+        ring.add_job(failing_id, [desc, dma_load(fail, SPM_LOAD_DST, 64)], record)
+        rig.clean_job()
+        probe.begin()
+        forget_records(model)
+        results = await env.run_more(ring, model, max_cycles=40_000)
+        seen = record_outcome(env, record)
+        allowed = [(o.status, o.error, o.index, o.fault_addr) for o in results[0].outcomes()]
+        return probe.events, seen, allowed, fail, rival_fault
+
+    def rival_at(events):
+        return next((cycle for cycle, index, code, _ in events.errors if code in rival_codes and index == 1), None)
+
+    # Calibrate the rival against its issue and the DMA report against its R beat
+    events, seen, _, fail, _ = await race(3000, RESP_SLVERR)
+    rival_cycle = rival_at(events)
+    issue = [cycle for cycle, index in events.issues if index == 1]
+    if rival_cycle is None or not issue or seen[1] not in rival_codes:
+        raise TestFailure(f"{label}: calibration with a late DMA error: rival error {rival_cycle}, issue {issue}, record {seen}")
+    rival_delay = rival_cycle - issue[0]
+    load_ar = [burst.accept for burst in env.mem.reads if burst.addr == fail]
+    ar_delay = load_ar[-1] - issue[0]
+    await clear_reports(env, model)
+    events, seen, _, fail, _ = await race(5, RESP_SLVERR)
+    dma = [cycle for cycle, index, code, _ in events.errors if code in (ERR_DMA_RD_SLVERR, ERR_DMA_RD_DECERR)]
+    if not dma or not events.r_errors or seen[1] != ERR_DMA_RD_SLVERR:
+        raise TestFailure(f"{label}: calibration with an early DMA error: DMA reports {dma}, R errors {events.r_errors}, record {seen}")
+    report_delay = dma[0] - events.r_errors[0]
+    await clear_reports(env, model)
+    centre = rival_delay - ar_delay - report_delay
+    log.info("%s: rival error %d cycles after its issue, failing AR %d cycles after it, DMA report %d cycles after the R beat; latency %d meets it",
+             label, rival_delay, ar_delay, report_delay, centre)
+
+    # Sweep the DMA error across the rival's
+    failures = []
+    offsets = []
+
+    async def attempt(latency, step):
+        resp = RESP_SLVERR if step % 2 == 0 else RESP_DECERR
+        dma_code = ERR_DMA_RD_SLVERR if resp == RESP_SLVERR else ERR_DMA_RD_DECERR
+        problems = []
+        try:
+            events, seen, allowed, fail, rival_fault = await race(latency, resp)
+        except TestFailure as error:
+            failures.append(f"{label}, latency {latency}: {error}")
+            log.error("%s, latency %d: %s", label, latency, error)
+            await clear_reports(env, model)
+            return
+
+        # Time both errors, from the probe or from the calibration when one was not reported
+        issue = next((cycle for cycle, index in events.issues if index == 1), None)
+        rival_cycle = rival_at(events)
+        dma_at = next((cycle for cycle, index, code, _ in events.errors if code == dma_code), None)
+        if rival_cycle is not None and issue is not None:
+            delays["rival"] = rival_cycle - issue
+        if rival_cycle is None and issue is not None:
+            rival_cycle = issue + delays["rival"]
+        if dma_at is None and events.r_errors:
+            dma_at = events.r_errors[0] + report_delay
+        if rival_cycle is None or dma_at is None:
+            problems.append(f"error times unknown: rival {rival_cycle}, DMA {dma_at}")
+            offset = None
+        else:
+            offset = dma_at - rival_cycle
+            offsets.append(offset)
+
+            # Check the rule directly: the earlier error, and the DMA one in a tie
+            if offset <= 0:
+                if seen != (STATUS_ABORTED, dma_code, 2, fail):
+                    problems.append(f"record {seen}, the rule gives the DMA error {(STATUS_ABORTED, dma_code, 2, fail)}")
+            elif seen[:3] != (STATUS_ABORTED, seen[1], 1) or seen[1] not in rival_codes or seen[3] != rival_fault:
+                problems.append(f"record {seen}, the rule gives the rival's error at index 1, fault 0x{rival_fault:x}")
+        if seen not in allowed:
+            problems.append(f"record {seen} is none of the model's {allowed}")
+        where = "?" if offset is None else f"{offset:+d}"
+        log.info("%s: issue %s, rival error %s, R error %s, DMA report %s", label, issue, rival_at(events), events.r_errors[:1],
+                 [cycle for cycle, _, code, _ in events.errors if code == dma_code])
+        if problems:
+            failures.append(f"{label}: DMA error {where} cycles from the rival (latency {latency}): " + "; ".join(problems))
+            log.error("%s: DMA error %s cycles from the rival (latency %d) FAILED: %s", label, where, latency, "; ".join(problems))
+        else:
+            log.info("%s: DMA error %s cycles from the rival (latency %d): record code 0x%02x index %d, registers and memory match",
+                     label, where, latency, seen[1], seen[2])
+        await clear_reports(env, model)
+
+    # Go from late DMA errors to early ones, so that the rival's delay is measured in this job before it has to be estimated
+    delays = {"rival": rival_delay}
+    for step in range(10, -11, -1):
+        await attempt(max(1, centre + step), step)
+
+    # Retry the offsets next to the tie that response jitter skipped
+    for offset in range(-MIN_SIDE, MIN_SIDE + 1):
+        for step in (offset, offset - 1, offset + 1):
+            if offset not in offsets:
+                await attempt(max(1, centre + step), step)
+
+    check_offsets(f"{label}, DMA error against the rival", offsets, failures, log)
+    return failures
+
+
+def start_env(dut):
+    return Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+
+
 @cocotb.test()
 async def engine_races(dut):
     """A DMA read error swept cycle by cycle across a trapping VEC of the same job."""
-    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    env = start_env(dut)
     await env.start()
-    log = dut._log
     nrng = np.random.default_rng(env.seed)
     model = env.new_model()
     ring = enc.Ring(RING_BASE, RING_ENTRIES)
@@ -232,94 +363,58 @@ async def engine_races(dut):
     ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
     await env.run(ring, model)
 
-    async def race(latency, resp):
-        """One job of a trapping VEC and a failing one-beat load, then a clean job; returns the probe's events."""
-        base = rig.area()
-        fail = base + 0x2000
-        rig.fill(fail, 64)
-        env.mem.latencies.clear()
-        env.mem.add_latency(fail, fail + 64, read=latency)
-        env.add_error(model, fail, fail + 64, resp, on_write=False)
+    def trap():
         vec = enc.Vec(ops=enc.VEC_RELU, flag_mode=enc.FLAGS_TRAP, rows=VEC_ROWS, cols=VEC_COLS, src_addr=SPM_VEC_SRC, dst_addr=SPM_VEC_DST,
                       src_pitch=VEC_PITCH, dst_pitch=VEC_PITCH)
-        body = [vec, dma_load(fail, SPM_LOAD_DST, 64)]
-        failing_id, record = rig.next_job()
-        ring.add_job(failing_id, body, record)
-        rig.clean_job()
-        probe.begin()
-        forget_records(model)
-        results = await env.run_more(ring, model, max_cycles=40_000)
-        seen = record_outcome(env, record)
-        allowed = [(o.status, o.error, o.index, o.fault_addr) for o in results[0].outcomes()]
-        return probe.events, seen, allowed, fail, record
+        return vec, 0
 
-    # Calibrate the trap against the VEC issue and the DMA report against its R beat
-    failures = []
-    events, seen, _, fail, _ = await race(3000, RESP_SLVERR)
-    trap = [(cycle, index) for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP]
-    vec_issue = [cycle for cycle, index in events.issues if index == 1]
-    if not trap or not vec_issue or seen[1] != ERR_FP_TRAP:
-        raise TestFailure(f"calibration with a late DMA error: trap {trap}, VEC issue {vec_issue}, record {seen}")
-    trap_delay = trap[0][0] - vec_issue[0]
-    load_ar = [burst.accept for burst in env.mem.reads if burst.addr == fail]
-    ar_delay = load_ar[-1] - vec_issue[0]
-    await clear_reports(env, model)
-    events, seen, _, fail, _ = await race(5, RESP_SLVERR)
-    dma = [cycle for cycle, index, code, _ in events.errors if code in (ERR_DMA_RD_SLVERR, ERR_DMA_RD_DECERR)]
-    if not dma or not events.r_errors or seen[1] != ERR_DMA_RD_SLVERR:
-        raise TestFailure(f"calibration with an early DMA error: DMA reports {dma}, R errors {events.r_errors}, record {seen}")
-    report_delay = dma[0] - events.r_errors[0]
-    await clear_reports(env, model)
-    centre = trap_delay - ar_delay - report_delay
-    log.info("trap %d cycles after the VEC issue, failing AR %d cycles after it, DMA report %d cycles after the R beat; latency %d meets the trap",
-             trap_delay, ar_delay, report_delay, centre)
+    failures = await sweep_dma_against(env, model, rig, probe, trap, (ERR_FP_TRAP,), "trapping VEC")
+    env.log.info("engine races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
 
-    # Sweep the DMA error across the trap
-    offsets = []
-    for step in range(-10, 11):
-        latency = max(1, centre + step)
-        resp = RESP_SLVERR if step % 2 == 0 else RESP_DECERR
-        dma_code = ERR_DMA_RD_SLVERR if resp == RESP_SLVERR else ERR_DMA_RD_DECERR
-        problems = []
-        try:
-            events, seen, allowed, fail, record = await race(latency, resp)
-        except TestFailure as error:
-            failures.append(f"latency {latency}: {error}")
-            log.error("latency %d: %s", latency, error)
-            await clear_reports(env, model)
-            continue
 
-        # Time both errors, from the probe or from the calibration when one was not reported
-        issue = next((cycle for cycle, index in events.issues if index == 1), None)
-        trap_at = next((cycle for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP), None)
-        dma_at = next((cycle for cycle, index, code, _ in events.errors if code == dma_code), None)
-        if trap_at is None and issue is not None:
-            trap_at = issue + trap_delay
-        if dma_at is None and events.r_errors:
-            dma_at = events.r_errors[0] + report_delay
-        if trap_at is None or dma_at is None:
-            problems.append(f"error times unknown: trap {trap_at}, DMA {dma_at}")
-            offset = None
-        else:
-            offset = dma_at - trap_at
-            offsets.append(offset)
+@cocotb.test()
+async def store_races(dut):
+    """A DMA read error swept cycle by cycle across the SLVERR of a GEMM result store to system memory."""
+    env = start_env(dut)
+    await env.start()
+    if not env.training:
+        raise TestFailure("this test needs the training build")
+    nrng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    started = time.monotonic()
 
-            # Check the rule directly: the earlier error, and the DMA one in a tie
-            expected = (STATUS_ABORTED, dma_code, 2, fail) if offset <= 0 else (STATUS_ABORTED, ERR_FP_TRAP, 1, 0)
-            if seen != expected:
-                problems.append(f"record {seen}, the rule gives {expected}")
-        if seen not in allowed:
-            problems.append(f"record {seen} is none of the model's {allowed}")
-        where = "?" if offset is None else f"{offset:+d}"
-        if problems:
-            failures.append(f"DMA error {where} cycles from the trap (latency {latency}): " + "; ".join(problems))
-            log.error("DMA error %s cycles from the trap (latency %d) FAILED: %s", where, latency, "; ".join(problems))
-        else:
-            log.info("DMA error %s cycles from the trap (latency %d): record code 0x%02x index %d, registers and memory match", where, latency, seen[1], seen[2])
-        await clear_reports(env, model)
+    # Load MXINT8 operands once
+    a = make_operand(nrng, 0, GEMM_M, GEMM_K)
+    b = make_operand(nrng, 0, GEMM_N, GEMM_K)
+    body, addrs = [], []
+    spm = SPM_GEMM
+    for data in (a.element_bytes(), a.scale_bytes(), b.element_bytes(), b.scale_bytes()):
+        source = rig.area()
+        env.load(model, source, data)
+        body.append(dma_load(source, spm, len(data)))
+        addrs.append(spm)
+        spm += (len(data) + 63) // 64 * 64
+    job_id, record = rig.next_job()
+    ring.add_job(job_id, body, record)
+    await env.run(ring, model)
 
-    check_offsets("DMA error against the trap", offsets, failures, log)
-    log.info("engine races done in %.0f s", time.monotonic() - started)
+    def gemm():
+        out = rig.area()
+        fault = out + FAIL_ROW * 64
+        env.mem.add_latency(fault, fault + 64, write=STORE_LATENCY)
+        env.add_error(model, fault, fault + 64, RESP_SLVERR, on_read=False)
+        desc = enc.Gemm(fmt_a=0, fmt_b=0, out_kind=enc.OUT_MEM, m=GEMM_M, n=GEMM_N, k=GEMM_K, a_addr=addrs[0], a_scale_addr=addrs[1],
+                        b_addr=addrs[2], b_scale_addr=addrs[3], out_addr=spm, out_mem_addr=out, a_pitch=a.pitch, b_pitch=b.pitch,
+                        out_pitch=64, a_scale_pitch=a.blocks, b_scale_pitch=b.blocks)
+        return desc, fault
+
+    failures = await sweep_dma_against(env, model, rig, probe, gemm, (ERR_OUT_WR_SLVERR,), "GEMM result store")
+    env.log.info("store races done in %.0f s", time.monotonic() - started)
     if failures:
         raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
 
@@ -327,7 +422,7 @@ async def engine_races(dut):
 @cocotb.test()
 async def clear_races(dut):
     """W1C writes of IRQ_STATUS and ERR_CODE swept across the B response of a record that gets SLVERR."""
-    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    env = start_env(dut)
     await env.start()
     log = dut._log
     model = env.new_model()
@@ -452,7 +547,7 @@ async def clear_races(dut):
 @cocotb.test()
 async def watchdog_races(dut):
     """WATCHDOG swept across a DMA read error and across the last retirement of a clean job."""
-    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    env = start_env(dut)
     await env.start()
     log = dut._log
     model = env.new_model()
@@ -579,5 +674,99 @@ async def watchdog_races(dut):
     log.info("watchdog against the end of the job: first OK record at limit %s", next((limit for limit, kind, _ in outcomes if kind == "ok"), None))
 
     log.info("watchdog races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def fetch_races(dut):
+    """A ring fetch error in the next job swept across the record write of the running job, then a restart."""
+    env = start_env(dut)
+    await env.start()
+    log = dut._log
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    rig.clean_job()
+    await env.run(ring, model)
+    started = time.monotonic()
+    failures = []
+
+    async def race(latency, on_job, record_latency=10):
+        """A clean job, then a job whose JOB or first body descriptor fails to fetch, posted a little later."""
+        env.mem.latencies.clear()
+        clean_record = RECORDS + 64 * rig.clean_job()
+        env.mem.add_latency(clean_record, clean_record + 64, write=record_latency)
+        first_end = ring.tail
+        base = rig.area()
+        job_id, record = rig.next_job()
+        ring.add_job(job_id, [dma_load(base, SPM_CLEAN, 64)], record)
+        job_slot = ring.base + 64 * (first_end % ring.entries)
+        bad = job_slot if on_job else job_slot + 64
+        env.mem.add_latency(job_slot, job_slot + 3 * 64, read=latency)
+        env.add_error(model, bad, bad + 64, RESP_SLVERR, on_write=False)
+
+        # Post the clean job, then the failing one once the first is fetched, so that its fetch is a burst of its own
+        forget_records(model)
+        ring.write_to(model.mem)
+        model.tail = ring.tail % ring.entries
+        results = model.run()
+        probe.begin()
+        await env.driver.post(first_end)
+        await env.cycles(40)
+        await env.driver.post(ring.tail)
+        await env.wait_done(model.head, model.halted, 40_000)
+        await env.compare(model, results)
+        events = probe.events
+        record_b = [cycle for cycle, ident, _ in events.b_beats if ident == RECORD_ID]
+        record_aw = [cycle for cycle, addr in events.aw_record]
+        offset = None
+        if events.fetch_errors and record_b:
+            offset = events.fetch_errors[0] - record_b[0]
+        statuses = [(r.status, r.error, r.index, r.record_written) for r in results]
+
+        # Restart past the failing job
+        status = await env.read("STATUS")
+        if not status & 0b10:
+            raise TestFailure(f"ring not halted after the fetch error (STATUS 0x{status:x})")
+        await env.write("HEAD", ring.tail % ring.entries)
+        model.head = ring.tail % ring.entries
+        model.halted = False
+        model.enable = True
+        await clear_reports(env, model)
+        await env.write("CONTROL", 1)
+        return offset, statuses, record_aw, record_b
+
+    # Calibrate the fetch against the record of the running job
+    offset, *_ = await race(400, False)
+    if offset is None:
+        raise TestFailure("calibration: no fetch error or record B response seen")
+    centre = 400 - offset
+    log.info("fetch error %d cycles from the record B response at latency 400, so latency %d meets it", offset, centre)
+
+    offsets = []
+    # Step the fetch latency by one cycle, and the record's write latency by one, since one fetch cycle moves the record too
+    for step in range(-60, 24):
+        latency = max(1, centre + step // 4)
+        on_job = step % 2 == 1
+        record_latency = 10 + step // 2 % 2
+        try:
+            offset, statuses, record_aw, record_b = await race(latency, on_job, record_latency)
+        except TestFailure as error:
+            failures.append(f"latency {latency}: {error}")
+            log.error("fetch error at latency %d FAILED: %s", latency, error)
+            break
+        if offset is not None:
+            offsets.append(offset)
+        where = "?" if offset is None else f"{offset:+d}"
+        aw = "?" if not record_aw or not record_b else f"{record_aw[0] - record_b[0]:+d}"
+        log.info("fetch error of the next %s %s cycles from the record B response (AW at %s): records %s match the model",
+                 "JOB" if on_job else "body descriptor", where, aw, statuses)
+    missing = [offset for offset in range(-14, 5) if offset not in offsets]
+    log.info("fetch errors against the record: offsets %s", sorted(set(offsets)))
+    if missing:
+        failures.append(f"fetch error offsets {missing} from the record B response not reached")
+    log.info("fetch races done in %.0f s", time.monotonic() - started)
     if failures:
         raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
