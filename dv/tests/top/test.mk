@@ -174,3 +174,4 @@ $(eval $(call top_module_test,top_error_clear_races,clear_races,172,0,test_top_e
 $(eval $(call top_module_test,top_error_watchdog_races,watchdog_races,173,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_store_races,store_races,174,1,test_top_error_races))
 $(eval $(call top_module_test,top_error_fetch_races,fetch_races,175,0,test_top_error_races))
+$(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top_error_races))

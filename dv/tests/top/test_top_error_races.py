@@ -8,11 +8,11 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from model import encode as enc
-from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, ERR_OUT_WR_SLVERR, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
+from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FIELD, ERR_FP_TRAP, ERR_OUT_WR_SLVERR, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
 from tb.operands import make_operand
-from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes
+from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes, wait
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 1024
@@ -33,8 +33,11 @@ SPM_GEMM = 0x4000
 GEMM_M = 8
 GEMM_N = 8
 GEMM_K = 96
-FAIL_ROW = 5
+FAIL_ROW = GEMM_M - 1
 STORE_LATENCY = 60
+ILLEGAL_LOAD_LATENCY = 150
+TRAP_HOLD = 200
+DMA_REPORT_DELAY = 4
 
 READ_IDS = 32
 RECORD_ID = 32
@@ -80,6 +83,7 @@ class Events:
     aw_record: list = field(default_factory=list)
     lite_writes: list = field(default_factory=list)
     irq: list = field(default_factory=list)
+    aborts: list = field(default_factory=list)
 
 
 class Probe:
@@ -91,6 +95,7 @@ class Probe:
         if len(self.queues) != 3:
             env.log.info("scopes of the command processor: %s", [child._name for child in env.dut.u_cmd if "Hierarchy" in type(child).__name__])
             raise TestFailure(f"found {len(self.queues)} command queue checkers, expected 3")
+        self.cmd = env.dut.u_cmd.u_dv_cmd_checker
         self.events = Events()
         cocotb.start_soon(self._watch())
 
@@ -100,6 +105,7 @@ class Probe:
     async def _watch(self):
         dut = self.env.dut
         last_irq = None
+        last_abort = 0
         while True:
             await FallingEdge(dut.clk)
             cycle = self.env.cycle()
@@ -132,6 +138,10 @@ class Probe:
                 events.aw_record.append((cycle, int(dut.m_axi_awaddr.value)))
             if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
                 events.lite_writes.append(cycle)
+            abort = int(self.cmd.cmd_dma_abort.value)
+            if abort and not last_abort:
+                events.aborts.append(cycle)
+            last_abort = abort
             irq = int(dut.irq.value)
             if irq != last_irq:
                 events.irq.append((cycle, irq))
@@ -403,10 +413,10 @@ async def store_races(dut):
     ring.add_job(job_id, body, record)
     await env.run(ring, model)
 
-    def gemm():
+    def gemm(latency=STORE_LATENCY):
         out = rig.area()
         fault = out + FAIL_ROW * 64
-        env.mem.add_latency(fault, fault + 64, write=STORE_LATENCY)
+        env.mem.add_latency(fault, fault + 64, write=latency)
         env.add_error(model, fault, fault + 64, RESP_SLVERR, on_read=False)
         desc = enc.Gemm(fmt_a=0, fmt_b=0, out_kind=enc.OUT_MEM, m=GEMM_M, n=GEMM_N, k=GEMM_K, a_addr=addrs[0], a_scale_addr=addrs[1],
                         b_addr=addrs[2], b_scale_addr=addrs[3], out_addr=spm, out_mem_addr=out, a_pitch=a.pitch, b_pitch=b.pitch,
@@ -414,6 +424,146 @@ async def store_races(dut):
         return desc, fault
 
     failures = await sweep_dma_against(env, model, rig, probe, gemm, (ERR_OUT_WR_SLVERR,), "GEMM result store")
+
+    # Load the VEC source
+    source = rig.area()
+    env.load(model, source, vec_source(nrng))
+    job_id, record = rig.next_job()
+    ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
+    await rig.post()
+
+    async def race(latency, dma_latency=None):
+        """A trapping VEC, then a GEMM whose failing result row answers after latency, then a clean job.
+
+        With dma_latency, a one-beat load that fails after that latency follows the GEMM.
+        """
+        vec = enc.Vec(ops=enc.VEC_RELU, flag_mode=enc.FLAGS_TRAP, rows=VEC_ROWS, cols=VEC_COLS, src_addr=SPM_VEC_SRC, dst_addr=SPM_VEC_DST,
+                      src_pitch=VEC_PITCH, dst_pitch=VEC_PITCH)
+        env.mem.latencies.clear()
+        desc, fault = gemm(latency)
+        hold = rig.area()
+        rig.fill(hold, 64)
+        env.mem.add_latency(hold, hold + 64, read=TRAP_HOLD)
+        body = [dma_load(hold, SPM_CLEAN, 64, sem=1), wait(enc.QUEUE_VQ, 1, 1), vec, desc]
+        fail = None
+        if dma_latency is not None:
+            fail = rig.area() + 0x2000
+            rig.fill(fail, 64)
+            env.mem.add_latency(fail, fail + 64, read=dma_latency)
+            env.add_error(model, fail, fail + 64, RESP_SLVERR, on_write=False)
+            body.append(dma_load(fail, SPM_LOAD_DST, 64))
+        failing_id, record = rig.next_job()
+        ring.add_job(failing_id, body, record)
+        rig.clean_job()
+        probe.begin()
+        forget_records(model)
+        results = await env.run_more(ring, model, max_cycles=40_000)
+        events = probe.events
+        trap = next((cycle for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP), None)
+        store = next((cycle for cycle, index, code, _ in events.errors if code == ERR_OUT_WR_SLVERR), None)
+        store_b = next((cycle for cycle, ident, resp in events.b_beats if ident == 33 and resp == RESP_SLVERR), None)
+        vec_issue = next((cycle for cycle, index in events.issues if index == 3), None)
+        allowed = [(o.status, o.error, o.index, o.fault_addr) for o in results[0].outcomes()]
+        await clear_reports(env, model)
+        if dma_latency is not None:
+            dma = next((cycle for cycle, index, code, _ in events.errors if code == ERR_DMA_RD_SLVERR), None)
+            if dma is None and events.r_errors:
+                dma = events.r_errors[-1] + DMA_REPORT_DELAY
+            ar = next((burst.accept for burst in env.mem.reads if burst.addr == fail), None)
+            return record_outcome(env, record), allowed, fault, trap, store, store_b, vec_issue, fail, dma, ar
+        return record_outcome(env, record), allowed, fault, trap, store, store_b, vec_issue
+
+    # Calibrate the trap against the VEC issue and the store report against its B response
+    seen, _, _, trap, _, store_b, vec_issue = await race(2000)
+    _, _, _, _, store, store_b_early, _ = await race(5)
+    if None in (trap, store, store_b, store_b_early, vec_issue):
+        raise TestFailure(f"calibration of the trap and the store error: trap {trap}, store report {store}, B {store_b} and {store_b_early}")
+    trap_delay = trap - vec_issue
+    store_delay = store - store_b_early
+    centre = 2000 - (store_b + store_delay - trap)
+    env.log.info("trap %d cycles after the VEC issue, store error reported %d cycles after its B; latency %d meets the trap", trap_delay, store_delay, centre)
+    offsets = []
+    ties = []
+    for step in range(8, -9, -1):
+        latency = max(1, centre + step)
+        try:
+            seen, allowed, fault, trap, store, store_b, vec_issue = await race(latency)
+        except TestFailure as error:
+            failures.append(f"trap against the store error at latency {latency}: {error}")
+            env.log.error("trap against the store error at latency %d FAILED: %s", latency, error)
+            await clear_reports(env, model)
+            continue
+        if trap is None and vec_issue is not None:
+            trap = vec_issue + trap_delay
+        if store is None and store_b is not None:
+            store = store_b + store_delay
+        offset = None if trap is None or store is None else store - trap
+        problems = []
+        if offset is None:
+            problems.append("error times unknown")
+        else:
+            offsets.append(offset)
+            expected = (STATUS_ABORTED, ERR_OUT_WR_SLVERR, 4, fault) if offset <= 0 else (STATUS_ABORTED, ERR_FP_TRAP, 3, 0)
+            if seen != expected:
+                problems.append(f"record {seen}, the rule gives {expected}")
+        if seen not in allowed:
+            problems.append(f"record {seen} is none of the model's {allowed}")
+        if offset == 0 and trap is not None and store is not None:
+            ties.append(latency)
+        if problems:
+            failures.append(f"store error {offset} cycles from the trap: " + "; ".join(problems))
+            env.log.error("store error %s cycles from the trap (latency %d) FAILED: %s", offset, latency, "; ".join(problems))
+        else:
+            env.log.info("store error %s cycles from the trap (latency %d): record code 0x%02x index %d, registers and memory match",
+                         offset, latency, seen[1], seen[2])
+    check_offsets("store error against the trap", offsets, failures, env.log)
+
+    # Sweep a DMA error across a store error and a trap that meet in one cycle
+    if not ties:
+        failures.append("no store latency put the store error in the trap's cycle")
+    else:
+        tie = ties[0]
+        seen, allowed, fault, trap, store, store_b, vec_issue, fail, dma, ar = await race(tie, 2000)
+        if None in (trap, store, ar) or trap != store:
+            raise TestFailure(f"calibration of three errors: trap {trap}, store error {store}, failing AR {ar}")
+        centre = trap - ar - DMA_REPORT_DELAY
+        env.log.info("store error and trap meet at store latency %d; DMA latency %d meets both", tie, centre)
+        offsets = []
+        for step in range(6, -8, -1):
+            latency = max(1, centre + step)
+            seen, allowed, fault, trap, store, store_b, vec_issue, fail, dma, ar = await race(tie, latency)
+            if trap is None and vec_issue is not None:
+                trap = vec_issue + trap_delay
+
+            # Take an unreported store error to the trap's cycle, where the calibration put it
+            if store is None and trap is not None:
+                store = trap
+            times = {"dma": dma, "array": store, "vq": trap}
+            expected_by = {
+                "dma": (STATUS_ABORTED, ERR_DMA_RD_SLVERR, 5, fail),
+                "array": (STATUS_ABORTED, ERR_OUT_WR_SLVERR, 4, fault),
+                "vq": (STATUS_ABORTED, ERR_FP_TRAP, 3, 0),
+            }
+            problems = []
+            if None in times.values():
+                problems.append(f"error times unknown: {times}")
+                offset = None
+            else:
+                offset = dma - min(store, trap)
+                offsets.append(offset)
+                first = min(times.values())
+                winner = next(name for name in ("dma", "array", "vq") if times[name] == first)
+                if seen != expected_by[winner]:
+                    problems.append(f"record {seen}, the rule gives {expected_by[winner]} (times {times})")
+            if seen not in allowed:
+                problems.append(f"record {seen} is none of the model's {allowed}")
+            if problems:
+                failures.append(f"three errors, DMA {offset} cycles from the others: " + "; ".join(problems))
+                env.log.error("three errors, DMA %s cycles from the others (latency %d) FAILED: %s", offset, latency, "; ".join(problems))
+            else:
+                env.log.info("three errors, DMA %s cycles from the array and VQ errors (latency %d; times %s): record code 0x%02x index %d",
+                             offset, latency, times, seen[1], seen[2])
+        check_offsets("DMA error against a store error and a trap in one cycle", offsets, failures, env.log)
     env.log.info("store races done in %.0f s", time.monotonic() - started)
     if failures:
         raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
@@ -768,5 +918,165 @@ async def fetch_races(dut):
     if missing:
         failures.append(f"fetch error offsets {missing} from the record B response not reached")
     log.info("fetch races done in %.0f s", time.monotonic() - started)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+def single_switch(kinds, first, last):
+    """True when kinds runs from first to last with exactly one change."""
+    changes = sum(1 for n in range(1, len(kinds)) if kinds[n] != kinds[n - 1])
+    return bool(kinds) and kinds[0] == first and kinds[-1] == last and changes == 1
+
+
+@cocotb.test()
+async def retire_races(dut):
+    """The last retirement of a DMA store swept across a VEC that traps, and a DMA error swept across an illegal descriptor."""
+    env = start_env(dut)
+    await env.start()
+    log = dut._log
+    nrng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    started = time.monotonic()
+    failures = []
+
+    # Load the VEC source
+    source = rig.area()
+    env.load(model, source, vec_source(nrng))
+    job_id, record = rig.next_job()
+    ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
+    await env.run(ring, model)
+
+    async def trap_race(latency):
+        base = rig.area()
+        env.mem.latencies.clear()
+        env.mem.add_latency(base, base + 64, write=latency)
+        vec = enc.Vec(ops=enc.VEC_RELU, flag_mode=enc.FLAGS_TRAP, rows=VEC_ROWS, cols=VEC_COLS, src_addr=SPM_VEC_SRC, dst_addr=SPM_VEC_DST,
+                      src_pitch=VEC_PITCH, dst_pitch=VEC_PITCH)
+        failing_id, record = rig.next_job()
+        ring.add_job(failing_id, [vec, dma_store(SPM_VEC_SRC, base, 64)], record)
+        rig.clean_job()
+        probe.begin()
+        forget_records(model)
+        await env.run_more(ring, model, max_cycles=40_000)
+        events = probe.events
+        trap = next((cycle for cycle, index, code, _ in events.errors if code == ERR_FP_TRAP), None)
+        # Take the store of this job only, since the clean job's store has the same index
+        ends = [cycle for cycle, addr in events.aw_record if addr == record]
+        store = next((cycle for cycle, index in events.retires if index == 2 and ends and cycle < ends[0]), None)
+        return record_outcome(env, record), trap, store
+
+    # Calibrate the store's retirement against the trap
+    seen, trap, store = await trap_race(40)
+    if trap is None or store is None:
+        raise TestFailure(f"calibration: trap {trap}, store retirement {store}")
+    centre = 40 + trap - store
+    await clear_reports(env, model)
+    offsets = []
+    for step in range(-8, 9):
+        latency = max(1, centre + step)
+        try:
+            seen, trap, store = await trap_race(latency)
+        except TestFailure as error:
+            failures.append(f"store retirement at latency {latency}: {error}")
+            log.error("store retirement at latency %d FAILED: %s", latency, error)
+            await clear_reports(env, model)
+            continue
+        offset = None if trap is None or store is None else store - trap
+        if offset is not None:
+            offsets.append(offset)
+        expected = (STATUS_ABORTED, ERR_FP_TRAP, 1, 0)
+        if seen != expected:
+            failures.append(f"store retired {offset} cycles from the trap: record {seen}, expected {expected}")
+            log.error("store retired %s cycles from the trap: record %s, expected %s", offset, seen, expected)
+        else:
+            log.info("store retired %s cycles from the trap, which is the job's last event: trap recorded, registers and memory match", offset)
+        await clear_reports(env, model)
+    # A store that would retire after the trap is stopped by the abort, so only the offsets up to the tie exist
+    missing = [offset for offset in range(-MIN_SIDE, 1) if offset not in offsets]
+    log.info("store retirement against the trap: offsets %s", sorted(set(offsets)))
+    if missing:
+        failures.append(f"store retirement against the trap: offsets {missing} not reached")
+
+    async def illegal_race(fetch_latency):
+        """A failing load, then an illegal WAIT whose ring fetch is a late burst of its own."""
+        base = rig.area()
+        fail = base + 0x2000
+        rig.fill(fail, 64)
+        env.mem.latencies.clear()
+        env.mem.add_latency(fail, fail + 64, read=ILLEGAL_LOAD_LATENCY)
+        env.add_error(model, fail, fail + 64, RESP_SLVERR, on_write=False)
+        failing_id, record = rig.next_job()
+        start = ring.tail
+        ring.add_job(failing_id, [dma_load(fail, SPM_LOAD_DST, 64), enc.Wait(target_queue=3, sem=0, count=0)], record)
+        illegal = ring.base + 64 * ((start + 2) % ring.entries)
+        env.mem.add_latency(illegal, illegal + 128, read=fetch_latency)
+        forget_records(model)
+        ring.write_to(model.mem)
+        model.tail = ring.tail % ring.entries
+        results = model.run()
+        probe.begin()
+        await env.driver.post(start + 2)
+        await env.cycles(40)
+        await env.driver.post(ring.tail)
+        await env.wait_done(model.head, model.halted, 40_000)
+        await env.compare(model, results)
+        events = probe.events
+        fetch = next((burst.ready for burst in env.mem.reads if burst.addr == illegal), None)
+        dma = next((cycle for cycle, index, code, _ in events.errors if code == ERR_DMA_RD_SLVERR), None)
+        if dma is None and events.r_errors:
+            dma = events.r_errors[0] + delays["report"]
+        elif dma is not None and events.r_errors:
+            delays["report"] = dma - events.r_errors[0]
+        abort = events.aborts[0] if events.aborts else None
+        return record_outcome(env, record), fetch, dma, abort
+
+    # Calibrate the abort against the DMA report and against the illegal descriptor's R beat
+    delays = {"report": 0}
+    rig.clean_job()
+    await rig.post()
+    seen, fetch, dma, abort = await illegal_race(600)
+    if seen[1] != ERR_DMA_RD_SLVERR or dma is None or abort is None:
+        raise TestFailure(f"calibration with a late fetch: record {seen}, DMA report {dma}, abort {abort}")
+    dma_abort = abort - dma
+    await clear_reports(env, model)
+    seen, fetch, dma, abort = await illegal_race(5)
+    if seen[1] != ERR_FIELD or fetch is None or abort is None:
+        raise TestFailure(f"calibration with an early fetch: record {seen}, fetch {fetch}, abort {abort}")
+    illegal_abort = abort - fetch
+    await clear_reports(env, model)
+    seen, fetch, dma, abort = await illegal_race(600)
+    centre = 600 + (dma + dma_abort) - (fetch + illegal_abort)
+    await clear_reports(env, model)
+    log.info("abort %d cycles after the DMA report and %d after the illegal descriptor's R beat; fetch latency %d meets the DMA error",
+             dma_abort, illegal_abort, centre)
+
+    outcomes = []
+    for step in range(-8, 9):
+        latency = max(1, centre + step)
+        try:
+            seen, fetch, dma, abort = await illegal_race(latency)
+        except TestFailure as error:
+            failures.append(f"illegal descriptor at fetch latency {latency}: {error}")
+            log.error("illegal descriptor at fetch latency %d FAILED: %s", latency, error)
+            await clear_reports(env, model)
+            continue
+        kind = "dma" if seen[1] == ERR_DMA_RD_SLVERR else "illegal" if seen[1] == ERR_FIELD else f"0x{seen[1]:02x}"
+        offset = None if fetch is None or dma is None else (fetch + illegal_abort) - (dma + dma_abort)
+        outcomes.append((offset, kind))
+        log.info("illegal descriptor %s cycles from the DMA error, counted at the abort each would begin: record %s, abort at %s",
+                 offset, kind, abort)
+        await clear_reports(env, model)
+
+    # Check one change from the illegal descriptor to the DMA error, with the DMA error in a tie
+    kinds = [kind for _, kind in outcomes]
+    if not single_switch(kinds, "illegal", "dma"):
+        failures.append(f"records against the illegal descriptor do not change once from it to the DMA error: {outcomes}")
+    wrong = [(offset, kind) for offset, kind in outcomes if offset is not None and (kind == "dma") != (offset >= 0)]
+    if wrong:
+        failures.append(f"records against the illegal descriptor break the order, with the abort delays measured alone: {wrong}")
+    log.info("retire races done in %.0f s", time.monotonic() - started)
     if failures:
         raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
