@@ -41,7 +41,10 @@ DMA_REPORT_DELAY = 4
 
 READ_IDS = 32
 RECORD_ID = 32
+IRQ_JOB_DONE = 1 << 0
 IRQ_RECORD_ERROR = 1 << 3
+IRQ_BOTH = IRQ_JOB_DONE | IRQ_RECORD_ERROR
+CLEAR_AFTER = 20
 MIN_SIDE = 6
 
 # Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
@@ -571,7 +574,7 @@ async def store_races(dut):
 
 @cocotb.test()
 async def clear_races(dut):
-    """W1C writes of IRQ_STATUS and ERR_CODE swept across the B response of a record that gets SLVERR."""
+    """W1C writes of IRQ_STATUS and ERR_CODE swept across the B response of a record that gets SLVERR, with irq on its SIGNAL."""
     env = start_env(dut)
     await env.start()
     log = dut._log
@@ -582,31 +585,31 @@ async def clear_races(dut):
     env.add_error(model, BAD_RECORDS, BAD_RECORDS + 0x10_0000, RESP_SLVERR, on_read=False)
     rig.clean_job()
     await env.run(ring, model)
-    await env.write("IRQ_ENABLE", IRQ_RECORD_ERROR)
     started = time.monotonic()
 
     async def seed_reports():
         """A job whose record fails, left in the log and IRQ_STATUS."""
         job_id, record = rig.next_job(bad_record=True)
-        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record)
+        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record, irq=1)
         env.mem.latencies.clear()
         await rig.post()
         env.compare_records(model.results[-1:])
         err = await env.read("ERR_CODE")
         irq = await env.read("IRQ_STATUS")
-        if err & 0xFF != ERR_RECORD_SLVERR or not irq & IRQ_RECORD_ERROR:
+        if err & 0xFF != ERR_RECORD_SLVERR or irq & IRQ_BOTH != IRQ_BOTH:
             raise TestFailure(f"record error not reported: ERR_CODE 0x{err:x}, IRQ_STATUS 0x{irq:x}")
         return job_id
 
-    async def race(register, latency, clear_after):
+    async def race(register, bit, latency, clear_after):
         """Seed the reports, then clear one register near the B response of the next failing record."""
+        await env.write("IRQ_ENABLE", bit)
         await env.write("ERR_CODE", ERR_VALID)
         await env.write("IRQ_STATUS", IRQ_ALL)
         model.err_log.valid = False
         model.irq_status = 0
         prior = await seed_reports()
         job_id, record = rig.next_job(bad_record=True)
-        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record)
+        ring.add_job(job_id, [dma_load(rig.area(), SPM_CLEAN, 64)], record, irq=1)
         env.mem.latencies.clear()
         env.mem.add_latency(record, record + 64, write=latency)
         probe.begin()
@@ -616,7 +619,7 @@ async def clear_races(dut):
                 await FallingEdge(dut.clk)
             for _ in range(clear_after):
                 await FallingEdge(dut.clk)
-            value = IRQ_RECORD_ERROR if register == "IRQ_STATUS" else ERR_VALID
+            value = bit if register == "IRQ_STATUS" else ERR_VALID
             await env.write(register, value)
 
         clearing = cocotb.start_soon(clear())
@@ -633,31 +636,34 @@ async def clear_races(dut):
         counters = {name: await env.read(name) for name in ("JOBS_DONE", "JOBS_ABORTED", "DESC_RETIRED")}
         return prior, job_id, record, b_at, w_at, err, err_job, irq, events, registers, counters
 
-    # Calibrate the clear and the set against the ports, from the irq output
-    failures = []
-    clear_after = 20
-    set_delay = clear_delay = None
-    for latency in (2, 80):
-        _, _, _, b_at, w_at, _, _, irq, events, _, _ = await race("IRQ_STATUS", latency, clear_after)
-        falls = [cycle for cycle, value in events.irq if value == 0]
-        rises = [cycle for cycle, value in events.irq if value == 1]
-        if latency == 2 and falls and b_at is not None and w_at is not None:
-            clear_delay = falls[-1] - 1 - w_at
-        if latency == 80 and falls and rises and b_at is not None and w_at is not None:
-            clear_delay = falls[-1] - 1 - w_at
-            set_delay = rises[-1] - 1 - b_at
-    if set_delay is None or clear_delay is None:
-        raise TestFailure(f"calibration of the register clear and set failed: clear {clear_delay}, set {set_delay}")
-    log.info("IRQ_STATUS clear takes effect %d cycles after the W handshake and the record error %d cycles after its B", clear_delay, set_delay)
+    async def calibrate(bit):
+        """Cycles from the W handshake to the clear and from the B response to the set, seen on irq."""
+        set_delay = clear_delay = None
+        for latency in (2, 80):
+            _, _, _, b_at, w_at, _, _, irq, events, _, _ = await race("IRQ_STATUS", bit, latency, CLEAR_AFTER)
+            falls = [cycle for cycle, value in events.irq if value == 0]
+            rises = [cycle for cycle, value in events.irq if value == 1]
+            if falls and w_at is not None:
+                clear_delay = falls[-1] - 1 - w_at
+            if latency == 80 and rises and b_at is not None:
+                set_delay = rises[-1] - 1 - b_at
+        if set_delay is None or clear_delay is None:
+            raise TestFailure(f"calibration of the clear and set of IRQ_STATUS bit 0x{bit:x} failed: clear {clear_delay}, set {set_delay}")
+        log.info("IRQ_STATUS bit 0x%x: clear takes effect %d cycles after the W handshake, set %d cycles after the record's B", bit, clear_delay, set_delay)
+        return clear_delay, set_delay
 
     # Sweep the B response across the write, for each register
-    for register in ("IRQ_STATUS", "ERR_CODE"):
+    failures = []
+    delays = {bit: await calibrate(bit) for bit in (IRQ_RECORD_ERROR, IRQ_JOB_DONE)}
+    for register, bit in (("IRQ_STATUS", IRQ_RECORD_ERROR), ("IRQ_STATUS", IRQ_JOB_DONE), ("ERR_CODE", IRQ_RECORD_ERROR)):
+        clear_delay, set_delay = delays[bit]
+        name = register if register == "ERR_CODE" else f"{register} bit 0x{bit:x}"
         offsets = []
-        _, _, _, b_at, w_at, *_ = await race(register, 40, clear_after)
+        _, _, _, b_at, w_at, *_ = await race(register, bit, 40, CLEAR_AFTER)
         base_latency = 40 - ((b_at + set_delay) - (w_at + clear_delay))
         for step in range(-8, 9):
             latency = max(1, base_latency + step)
-            prior, job_id, record, b_at, w_at, err, err_job, irq, events, registers, counters = await race(register, latency, clear_after)
+            prior, job_id, record, b_at, w_at, err, err_job, irq, events, registers, counters = await race(register, bit, latency, CLEAR_AFTER)
             problems = []
             if b_at is None or w_at is None:
                 problems.append(f"B response {b_at}, register write {w_at}")
@@ -667,9 +673,9 @@ async def clear_races(dut):
                 offsets.append(offset)
                 kept = offset >= 0
                 if register == "IRQ_STATUS":
-                    expected = IRQ_RECORD_ERROR if kept else 0
-                    if irq & IRQ_RECORD_ERROR != expected:
-                        problems.append(f"IRQ_STATUS 0x{irq:x}, RECORD_ERROR should be {int(kept)}")
+                    expected = (bit if kept else 0) | (IRQ_BOTH & ~bit)
+                    if irq & IRQ_BOTH != expected:
+                        problems.append(f"IRQ_STATUS 0x{irq:x}, expected 0x{expected:x}")
                     falls = [cycle for cycle, value in events.irq if value == 0]
                     if offset == 0 and falls:
                         problems.append(f"irq fell at {falls} although the set met the clear")
@@ -677,17 +683,19 @@ async def clear_races(dut):
                     expected = (ERR_VALID | ERR_RECORD_SLVERR, job_id) if kept else (0, 0)
                     if (err, err_job) != expected:
                         problems.append(f"ERR_CODE 0x{err:x} job {err_job}, expected 0x{expected[0]:x} job {expected[1]} (prior job {prior})")
-            for name, value in counters.items():
-                if value != registers[name]:
-                    problems.append(f"{name} {value} expected {registers[name]}")
+                    if irq & IRQ_BOTH != IRQ_BOTH:
+                        problems.append(f"IRQ_STATUS 0x{irq:x}, expected JOB_DONE and RECORD_ERROR")
+            for counter, value in counters.items():
+                if value != registers[counter]:
+                    problems.append(f"{counter} {value} expected {registers[counter]}")
             where = "?" if offset is None else f"{offset:+d}"
             if problems:
-                failures.append(f"{register} clear, record error {where} cycles from it: " + "; ".join(problems))
-                log.error("%s clear, record error %s cycles from it (latency %d) FAILED: %s", register, where, latency, "; ".join(problems))
+                failures.append(f"{name} clear, record B {where} cycles from it: " + "; ".join(problems))
+                log.error("%s clear, record B %s cycles from it (latency %d) FAILED: %s", name, where, latency, "; ".join(problems))
             else:
-                log.info("%s clear, record error %s cycles from it (latency %d): ERR_CODE 0x%x, IRQ_STATUS 0x%x as the rule gives",
-                         register, where, latency, err, irq)
-        check_offsets(f"{register} clear against the record error", offsets, failures, log)
+                log.info("%s clear, record B %s cycles from it (latency %d): ERR_CODE 0x%x, IRQ_STATUS 0x%x as the rule gives",
+                         name, where, latency, err, irq)
+        check_offsets(f"{name} clear against the record's B response", offsets, failures, log)
 
     log.info("clear races done in %.0f s", time.monotonic() - started)
     if failures:
@@ -787,7 +795,8 @@ async def watchdog_races(dut):
         at = None if not errors or dispatch is None else errors[0] - dispatch
         kind = "dma" if seen[1] == ERR_DMA_RD_SLVERR else "watchdog" if seen[1] == ERR_WATCHDOG else f"0x{seen[1]:02x}"
         outcomes.append((limit, kind, at))
-        log.info("watchdog %d, DMA error reported %s cycles after dispatch: record %s", limit, at, kind)
+        abort = None if not events.aborts or dispatch is None else events.aborts[0] - dispatch
+        log.info("watchdog %d, DMA error reported %s cycles after dispatch: record %s, abort %s cycles after dispatch", limit, at, kind, abort)
 
     # Check the outcome changes once, from watchdog to DMA, and the DMA error wins a tie
     kinds = [kind for _, kind, _ in outcomes]
@@ -813,7 +822,9 @@ async def watchdog_races(dut):
         retire = [cycle - dispatch for cycle, index in events.retires if index == 2] if dispatch is not None else []
         kind = "ok" if seen[0] == STATUS_OK else "watchdog" if seen[1] == ERR_WATCHDOG else f"0x{seen[1]:02x}"
         outcomes.append((limit, kind, retire[0] if retire else None))
-        log.info("watchdog %d, store retired %s cycles after dispatch: record %s", limit, retire, kind)
+        abort = None if not events.aborts or dispatch is None else events.aborts[0] - dispatch
+        aw = [cycle - dispatch for cycle, addr in events.aw_record if addr == record] if dispatch is not None else []
+        log.info("watchdog %d, store retired %s cycles after dispatch: record %s, abort at %s, record AW at %s", limit, retire, kind, abort, aw)
     kinds = [kind for _, kind, _ in outcomes]
     switch = [n for n in range(1, len(kinds)) if kinds[n] != kinds[n - 1]]
     if any(kind not in ("ok", "watchdog") for kind in kinds) or len(switch) > 1 or (kinds and kinds[-1] != "ok") or (kinds and kinds[0] != "watchdog"):
