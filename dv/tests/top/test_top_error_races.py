@@ -45,6 +45,9 @@ IRQ_JOB_DONE = 1 << 0
 IRQ_RECORD_ERROR = 1 << 3
 IRQ_BOTH = IRQ_JOB_DONE | IRQ_RECORD_ERROR
 CLEAR_AFTER = 20
+
+# Counts of one job of three descriptors with status 0, when its B response is counted after a clear
+COUNTS = {"JOBS_DONE": 1, "DESC_RETIRED": 3}
 MIN_SIDE = 6
 
 # Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
@@ -619,7 +622,7 @@ async def clear_races(dut):
                 await FallingEdge(dut.clk)
             for _ in range(clear_after):
                 await FallingEdge(dut.clk)
-            value = bit if register == "IRQ_STATUS" else ERR_VALID
+            value = bit if register == "IRQ_STATUS" else ERR_VALID if register == "ERR_CODE" else 0
             await env.write(register, value)
 
         clearing = cocotb.start_soon(clear())
@@ -655,9 +658,11 @@ async def clear_races(dut):
     # Sweep the B response across the write, for each register
     failures = []
     delays = {bit: await calibrate(bit) for bit in (IRQ_RECORD_ERROR, IRQ_JOB_DONE)}
-    for register, bit in (("IRQ_STATUS", IRQ_RECORD_ERROR), ("IRQ_STATUS", IRQ_JOB_DONE), ("ERR_CODE", IRQ_RECORD_ERROR)):
+    variants = (("IRQ_STATUS", IRQ_RECORD_ERROR), ("IRQ_STATUS", IRQ_JOB_DONE), ("ERR_CODE", IRQ_RECORD_ERROR), ("JOBS_DONE", IRQ_JOB_DONE),
+                ("DESC_RETIRED", IRQ_JOB_DONE))
+    for register, bit in variants:
         clear_delay, set_delay = delays[bit]
-        name = register if register == "ERR_CODE" else f"{register} bit 0x{bit:x}"
+        name = f"{register} bit 0x{bit:x}" if register == "IRQ_STATUS" else register
         offsets = []
         _, _, _, b_at, w_at, *_ = await race(register, bit, 40, CLEAR_AFTER)
         base_latency = 40 - ((b_at + set_delay) - (w_at + clear_delay))
@@ -679,6 +684,13 @@ async def clear_races(dut):
                     falls = [cycle for cycle, value in events.irq if value == 0]
                     if offset == 0 and falls:
                         problems.append(f"irq fell at {falls} although the set met the clear")
+                elif register in COUNTS:
+                    expected = COUNTS[register] if kept else 0
+                    if counters[register] != expected:
+                        problems.append(f"{register} {counters[register]}, expected {expected}")
+                    registers[register] = counters[register]
+                    model.jobs_done = counters["JOBS_DONE"]
+                    model.desc_retired = counters["DESC_RETIRED"]
                 else:
                     expected = (ERR_VALID | ERR_RECORD_SLVERR, job_id) if kept else (0, 0)
                     if (err, err_job) != expected:
