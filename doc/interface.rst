@@ -668,11 +668,14 @@ reaches the job's end, ``HEAD`` stays at the job's JOB and
 the aborted job was writing are undefined afterwards. So are the ``flags``
 of the aborted job's record.
 
-The job watchdog counts cycles from the dispatch of the JOB. When
+The job watchdog counts cycles from the dispatch of the JOB. The count is
+1 in the cycle after the dispatch and grows by one every cycle. When
 ``WATCHDOG`` is not 0 and the count reaches it while descriptors of the job
 are still being dispatched or while its SIGNAL waits for the job to retire,
-the job is aborted with ``ERR_WATCHDOG``. The watchdog does not apply once
-the completion record write has begun or an abort is under way.
+the job is aborted with ``ERR_WATCHDOG``. The SIGNAL waits until the cycle
+in which the completion record write begins, so the cycles between the last
+retirement and the record write still count. The watchdog does not apply
+once the completion record write has begun or an abort is under way.
 
 Ring halt
 ~~~~~~~~~
