@@ -167,3 +167,6 @@ $(eval $(call top_dma2_test,top_dma2_2,232))
 
 # Errors of a DMA load and of a DMA store swept across the offer of the next DMA descriptor
 $(eval $(call top_module_test,top_dma_error_take,dma_error_take,161,0,test_top_dma_error_take))
+# Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
+$(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
+top_store_error_sweep_TIMEOUT := 600

@@ -1,0 +1,598 @@
+"""Result store errors swept across the array queue"""
+
+import time
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from model import encode as enc
+from model import formats as fm
+from model import gemm as model_gemm
+from model.errors import ERR_OUT_WR_DECERR, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
+from model.memory import RESP_DECERR, RESP_SLVERR
+from tb.axi_memory import MemoryConfig
+from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load
+from tb.operands import make_operand
+from tb.sem_monitor import find_instance
+
+RING_BASE = 0x0100_0000
+RING_ENTRIES = 1024
+RECORDS = 0x0200_0000
+SOURCE = 0x7000_0000
+AREAS = 0x9000_0000
+AREA_BYTES = 0x2000
+DRAIN_ID = 33
+RECORD_ID = 32
+
+WRITE_LATENCY = 4
+HOLD_LATENCY = 200
+FMT = fm.FMT_E4M3
+
+# Scratchpad places of the operands, loaded once
+SPM_A = 0x0000
+SPM_A_SCALES = 0x1800
+SPM_B = 0x1900
+SPM_B_SCALES = 0x1A00
+SPM_IFM = 0x1C00
+SPM_IFM_SCALES = 0x1E00
+SPM_W = 0x2000
+SPM_W_SCALES = 0x2500
+SPM_DW_IFM = 0x2600
+SPM_DW_IFM_SCALES = 0x2800
+SPM_DW_W = 0x2900
+SPM_DW_W_SCALES = 0x2A80
+SPM_OUT = 0x3000
+SCALES = {SPM_A: SPM_A_SCALES, SPM_B: SPM_B_SCALES, SPM_IFM: SPM_IFM_SCALES, SPM_W: SPM_W_SCALES, SPM_DW_IFM: SPM_DW_IFM_SCALES,
+          SPM_DW_W: SPM_DW_W_SCALES}
+
+A_ROWS = 48
+B_ROWS = 2
+K = 128
+PIXELS = 16
+CONV_IN = 32
+CONV_OUT = 4
+DW_CHANNELS = 4
+TAPS = 9
+BLOCKS = K // 32
+PITCH = model_gemm.row_read_bytes(FMT, K)
+
+# Windows of error offsets around each event, and the offsets that must be hit
+SPAN = 9
+NEEDED = 8
+QUEUE_OFFSETS = range(-1, 15)
+QUEUE_NEEDED = range(1, 13)
+
+
+@dataclass
+class Store:
+    """One array descriptor that stores to memory, with its result rows in store order."""
+
+    desc: object
+    rows: list
+    label: str
+
+
+@dataclass
+class Trace:
+    aw: list = field(default_factory=list)
+    b: list = field(default_factory=list)
+    takes: list = field(default_factory=list)
+    aborts: list = field(default_factory=list)
+    late: list = field(default_factory=list)
+
+
+def known(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else 0
+
+
+class Probe:
+    """AW and B handshakes at the ports, and the array's command takes, abort and new stores at its own ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.trace = Trace()
+        self.checker = find_instance(env.dut, "u_dv_array_checker")
+        if self.checker is None:
+            raise TestFailure("array checker instance not found, so takes and the abort cannot be timed")
+        cocotb.start_soon(self._watch())
+
+    def begin(self):
+        self.trace = Trace()
+        return self.trace
+
+    async def _watch(self):
+        dut, checker = self.env.dut, self.checker
+        abort_before = False
+        waiting = False
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = self.env.cycle()
+            trace = self.trace
+
+            # Log the port handshakes
+            if known(dut.m_axi_awvalid) and known(dut.m_axi_awready):
+                trace.aw.append((cycle, known(dut.m_axi_awid), known(dut.m_axi_awaddr)))
+            if known(dut.m_axi_bvalid) and known(dut.m_axi_bready):
+                trace.b.append((cycle, known(dut.m_axi_bid), known(dut.m_axi_bresp)))
+
+            # Log the engine's takes and abort
+            if known(checker.cmd_array_cmd_valid) and known(checker.array_cmd_cmd_ready):
+                trace.takes.append(cycle)
+            abort = known(checker.cmd_array_abort)
+            if abort and not abort_before:
+                trace.aborts.append(cycle)
+
+            # A store request that was not waiting for ready is new, and none may follow a cycle of abort
+            valid = known(checker.array_mux_aw_valid)
+            if valid and not waiting and abort_before:
+                trace.late.append(cycle)
+            waiting = valid and not known(checker.mux_array_aw_ready)
+            abort_before = bool(abort)
+
+
+def row_stores(base, pitch, rows, cols, env, panel=1):
+    """(address, strobe) of every result row in store order."""
+    out = []
+    for row, first, count in model_gemm.tile_rows(rows, cols, panel, env.rows, env.cols):
+        addr = base + row * pitch + 4 * first
+        out.append((addr, ((1 << 4 * count) - 1) << addr % 64))
+    return out
+
+
+class Sweep:
+    def __init__(self, env, model, ring, rng):
+        self.env = env
+        self.model = model
+        self.ring = ring
+        self.rng = rng
+        self.job_id = 1
+        self.areas = 0
+
+    def next_job(self):
+        job_id = self.job_id
+        self.job_id += 1
+        return job_id, RECORDS + 64 * job_id
+
+    def area(self):
+        """A fresh 8 KiB of system memory filled with random bytes, so that any stray store shows."""
+        base = AREAS + self.areas * AREA_BYTES
+        self.areas += 1
+        self.env.load(self.model, base, self.rng.integers(0, 256, AREA_BYTES, dtype=np.uint8).tobytes())
+        return base
+
+    def setup_job(self):
+        """Load every operand the array descriptors read."""
+        env, rng = self.env, self.rng
+        pieces = []
+        for addr, rows, k in ((SPM_A, A_ROWS, K), (SPM_B, B_ROWS, K), (SPM_IFM, PIXELS, CONV_IN), (SPM_W, CONV_OUT * TAPS, CONV_IN),
+                              (SPM_DW_IFM, PIXELS, DW_CHANNELS), (SPM_DW_W, TAPS, DW_CHANNELS)):
+            operand = make_operand(rng, FMT, rows, k)
+            pieces.append((addr, operand.element_bytes()))
+            pieces.append((SCALES[addr], operand.scale_bytes()))
+        body = []
+        for number, (spm_addr, data) in enumerate(pieces):
+            src = SOURCE + number * 0x2000 + 5
+            env.load(self.model, src, data)
+            body.append(dma_load(src, spm_addr, len(data)))
+        job_id, record = self.next_job()
+        self.ring.add_job(job_id, body, record)
+
+    def gemm(self, base, m, first_row=0, pitch=64):
+        env = self.env
+        desc = enc.Gemm(fmt_a=FMT, fmt_b=FMT, out_kind=enc.OUT_MEM, m=m, n=B_ROWS, k=K, a_addr=SPM_A + first_row * PITCH,
+                        a_scale_addr=SPM_A_SCALES + first_row * BLOCKS, b_addr=SPM_B, b_scale_addr=SPM_B_SCALES, out_addr=SPM_OUT,
+                        a_pitch=PITCH, b_pitch=PITCH, out_pitch=pitch, a_scale_pitch=BLOCKS, b_scale_pitch=BLOCKS, out_mem_addr=base)
+        return Store(desc, row_stores(base, pitch, m, B_ROWS, env), f"GEMM M={m}")
+
+    def conv(self, base):
+        desc = enc.Conv(fmt_a=FMT, fmt_b=FMT, out_kind=1, kernel_h_m1=2, kernel_w_m1=2, pad=1, c_in=CONV_IN, c_out=CONV_OUT, in_h=4, in_w=4,
+                        out_h=4, out_w=4, ifm_addr=SPM_IFM, ifm_scale_addr=SPM_IFM_SCALES, w_addr=SPM_W, w_scale_addr=SPM_W_SCALES,
+                        out_addr=SPM_OUT, pixel_pitch=32, w_pitch=TAPS * 32, out_pitch=32, ifm_scale_pitch=1, w_scale_pitch=TAPS,
+                        out_mem_addr=base)
+        return Store(desc, row_stores(base, 32, PIXELS, CONV_OUT, self.env), "CONV 3x3")
+
+    def dwconv(self, base):
+        desc = enc.DwConv(fmt_a=FMT, fmt_b=FMT, out_kind=1, kernel_h_m1=2, kernel_w_m1=2, pad=1, c_in=DW_CHANNELS, c_out=DW_CHANNELS, in_h=4,
+                          in_w=4, out_h=4, out_w=4, ifm_addr=SPM_DW_IFM, ifm_scale_addr=SPM_DW_IFM_SCALES, w_addr=SPM_DW_W,
+                          w_scale_addr=SPM_DW_W_SCALES, out_addr=SPM_OUT, pixel_pitch=32, w_pitch=32, out_pitch=32, ifm_scale_pitch=1,
+                          w_scale_pitch=1, out_mem_addr=base)
+        return Store(desc, row_stores(base, 32, PIXELS, DW_CHANNELS, self.env), "DWCONV 3x3")
+
+    def take_shape(self, base):
+        """A long GEMM, a CONV, a DWCONV, and a GEMM whose result overlaps the first GEMM's and the bytes after it.
+
+        The last one conflicts with the first, so it may not start before
+        the first retires, and the abort comes with that retirement. The
+        model therefore keeps its bytes past the first GEMM's result.
+        """
+        first = self.gemm(base, A_ROWS)
+        stores = [first, self.conv(base + 0x1000), self.dwconv(base + 0x1200)]
+        blocked = self.gemm(base + (A_ROWS - 2) * 64, 4)
+        blocked.label += " overlapping the first"
+        return stores, [blocked]
+
+    def queue_shape(self, base, last_rows):
+        """Seven short GEMMs, the second holding its last B response, so that the retire queue fills behind it."""
+        stores = [self.gemm(base + 0x100 * number, last_rows if number == 2 else 2, first_row=number) for number in range(7)]
+        return stores, []
+
+    def add_job(self, stores, blocked):
+        job_id, record = self.next_job()
+        self.ring.add_job(job_id, [store.desc for store in stores + blocked], record)
+        return job_id, record
+
+    def clean_job(self):
+        base = self.area()
+        stores = [self.gemm(base, 8, first_row=5), self.conv(base + 0x400)]
+        job_id, record = self.next_job()
+        self.ring.add_job(job_id, [store.desc for store in stores], record)
+        return job_id, base, stores
+
+
+def drain_writes(env, writes, lo, hi):
+    """(address, strobe) of the result bursts in [lo, hi), in AW order."""
+    seen = []
+    for burst in writes:
+        if burst.ident != DRAIN_ID or not lo <= burst.addr < hi:
+            continue
+        if burst.beats != 1 or len(burst.strobes) != 1:
+            raise TestFailure(f"result burst at 0x{burst.addr:x} has {burst.beats} beats")
+        seen.append((burst.addr, burst.strobes[0]))
+    return seen
+
+
+def pair_stores(trace):
+    """(AW cycle, address, B cycle, resp) of every result store, pairing AW and B of the drain's ID in order."""
+    aws = [(cycle, addr) for cycle, ident, addr in trace.aw if ident == DRAIN_ID]
+    bs = [(cycle, resp) for cycle, ident, resp in trace.b if ident == DRAIN_ID]
+    return [(aw[0], aw[1], b[0] if b else None, b[1] if b else None) for aw, b in zip(aws, bs + [None] * (len(aws) - len(bs)))]
+
+
+def first_seen(pairs):
+    """A dict of the first value of each key; the blocked GEMM stores to addresses of the first one."""
+    out = {}
+    for key, value in pairs:
+        out.setdefault(key, value)
+    return out
+
+
+def check_failing_job(env, trace, writes, base, stores, blocked, failing, record):
+    """Port and engine checks where the model leaves the aborted job's bytes undefined: (problems, event cycles)."""
+    problems = []
+    ordered = stores + blocked
+    expected = [row for store in ordered for row in store.rows]
+    owners = [number for number, store in enumerate(ordered) for _ in store.rows]
+    seen = drain_writes(env, writes, base, base + AREA_BYTES)
+
+    # Rows go out in walk order, and the failing descriptor and those before it store every row
+    needed = sum(len(store.rows) for store in stores[: failing + 1])
+    if seen != expected[: len(seen)]:
+        wrong = next(n for n, row in enumerate(seen) if n >= len(expected) or row != expected[n])
+        problems.append(f"store {wrong} at 0x{seen[wrong][0]:x}/0x{seen[wrong][1]:x} is not the next row in walk order")
+    if len(seen) < needed:
+        problems.append(f"{len(seen)} result rows stored, the failing descriptor and those before it have {needed}")
+
+    # Every store of the job is answered before its record, and none follows it
+    paired = [entry for entry in pair_stores(trace) if base <= entry[1] < base + AREA_BYTES]
+    record_aw = [cycle for cycle, ident, addr in trace.aw if ident == RECORD_ID and addr == record]
+    if not record_aw or not paired:
+        problems.append(f"{len(record_aw)} record writes and {len(paired)} result stores seen")
+        return problems, None
+    record_at = record_aw[0]
+    late_aw = [cycle for cycle, _, _, _ in paired if cycle > record_at]
+    open_b = [addr for _, addr, b_cycle, _ in paired if b_cycle is None or b_cycle > record_at]
+    if late_aw:
+        problems.append(f"{len(late_aw)} result stores after the record write at cycle {record_at}")
+    if open_b:
+        problems.append(f"{len(open_b)} result stores answered after the record write, first 0x{open_b[0]:x}")
+
+    # The abort follows the failing descriptor's last B, and the array raises no store after it
+    aborts = [cycle for cycle in trace.aborts if cycle <= record_at]
+    if not aborts:
+        problems.append("the array saw no abort before the record")
+        return problems, None
+    abort_at = aborts[0]
+    failing_b = [b_cycle for n, (_, _, b_cycle, _) in enumerate(paired[:needed])]
+    if len(failing_b) == needed and None not in failing_b and abort_at <= max(failing_b):
+        problems.append(f"abort at cycle {abort_at}, not after the failing descriptor's last B at {max(failing_b)}")
+    late = [cycle for cycle in trace.late if cycle <= record_at]
+    if late:
+        problems.append(f"the array raised {len(late)} new stores after it saw the abort at {abort_at}, first at cycle {late[0]}")
+
+    # Descriptors the engine had not taken when the abort began store nothing
+    takes = [cycle for cycle in trace.takes if cycle <= record_at]
+    taken = len([cycle for cycle in takes if cycle < abort_at])
+    untaken = sorted({owners[n] for n in range(min(len(seen), len(owners))) if owners[n] >= taken})
+    if untaken:
+        problems.append(f"descriptors {[n + 1 for n in untaken]} stored rows, but only {taken} were taken before the abort")
+    for store in blocked if failing == 0 else []:
+        if any(row in seen[needed:] for row in store.rows):
+            problems.append(f"{store.label} stored rows although it waits for the first GEMM to retire")
+
+    events = {
+        "abort": abort_at,
+        "record": record_at,
+        "takes": takes,
+        "aw": first_seen((addr - base, cycle) for cycle, addr, _, _ in paired),
+        "b": first_seen((addr - base, b_cycle) for _, addr, b_cycle, _ in paired),
+        "origin": paired[0][0],
+        "stored": len(seen),
+    }
+    return problems, events
+
+
+async def clear_error_report(env, model, code):
+    """Check the interrupt and the error log of an aborted job, then clear both."""
+    problems = []
+    if not env.irq_seen & 0b10 and not await env.read("IRQ_STATUS") & 0b10:
+        problems.append("no JOB_ERROR interrupt")
+    err = await env.read("ERR_CODE")
+    if not err & ERR_VALID or err & 0xFF != code:
+        problems.append(f"ERR_CODE 0x{err:x}, expected code 0x{code:02x}")
+    await env.write("ERR_CODE", ERR_VALID)
+    await env.write("IRQ_STATUS", IRQ_ALL)
+    model.err_log.valid = False
+    model.irq_status = 0
+    env.irq_seen = 0
+    return problems
+
+
+@dataclass
+class Run:
+    label: str
+    problems: list
+    error_at: int = None
+    events: dict = None
+    jobs: tuple = ()
+
+
+class Hunt:
+    def __init__(self, env, model, ring, sweep, probe):
+        self.env, self.model, self.ring, self.sweep, self.probe = env, model, ring, sweep, probe
+        self.failures = []
+        self.jobs = 0
+
+    def place(self, shape, hold):
+        """A fresh area with the shape's descriptors, and the held last B response if any."""
+        base = self.sweep.area()
+        stores, blocked = shape(base)
+        if hold is not None:
+            addr = stores[hold].rows[-1][0]
+            self.env.mem.add_latency(addr, addr + 1, write=HOLD_LATENCY)
+        return base, stores, blocked
+
+    async def calibrate(self, name, shape, hold=None):
+        """Run the shape without an error; returns its AW, B and take cycles relative to its first store."""
+        env = self.env
+        env.mem.latencies.clear()
+        base, stores, blocked = self.place(shape, hold)
+        job_id, _ = self.sweep.add_job(stores, blocked)
+        trace = self.probe.begin()
+        results = await env.run_more(self.ring, self.model, max_cycles=30_000)
+        self.ring.retire(self.ring.tail - self.ring.head)
+        if [result.status for result in results] != [STATUS_OK]:
+            raise TestFailure(f"{name}: model outcome {[result.outcomes() for result in results]} without an error")
+        paired = [entry for entry in pair_stores(trace) if base <= entry[1] < base + AREA_BYTES]
+        expected = sum(len(store.rows) for store in stores + blocked)
+        if len(paired) != expected or None in [entry[2] for entry in paired]:
+            raise TestFailure(f"{name}: {len(paired)} answered result stores without an error, expected {expected}")
+        origin = paired[0][0]
+        timing = {
+            "aw": first_seen((addr - base, cycle - origin) for cycle, addr, _, _ in paired),
+            "b": first_seen((addr - base, b_cycle - origin) for _, addr, b_cycle, _ in paired),
+            "takes": [cycle - origin for cycle in trace.takes],
+            "delay": min(b_cycle - cycle - WRITE_LATENCY for cycle, _, b_cycle, _ in paired[:2]),
+            "rows": [[addr - base for addr, _ in store.rows] for store in stores],
+        }
+        env.log.info("%s: job %d, %d stores over %d cycles, takes at %s from the first store, B %d cycles after AW at latency 0", name, job_id,
+                     len(paired), paired[-1][0] - origin, timing["takes"], timing["delay"])
+        ends = [(timing["aw"][rows[-1]], timing["b"][rows[-1]]) for rows in timing["rows"]]
+        env.log.info("%s: last row of each descriptor stored and answered at %s", name, ", ".join(f"{aw}/{b}" for aw, b in ends))
+        return timing
+
+    async def run(self, label, shape, failing, row, latency, resp, hold=None):
+        """One failing job with the error on one row, then a clean job, both compared with the model."""
+        env, model, sweep = self.env, self.model, self.sweep
+        env.mem.latencies.clear()
+        base, stores, blocked = self.place(shape, hold)
+        fault = stores[failing].rows[row][0]
+        env.mem.add_latency(fault, fault + 1, write=latency)
+        line = fault - fault % 64
+        env.add_error(model, line, line + 64, resp, on_read=False)
+        code = ERR_OUT_WR_SLVERR if resp == RESP_SLVERR else ERR_OUT_WR_DECERR
+        failing_id, record = sweep.add_job(stores, blocked)
+        clean_id, clean_base, clean_stores = sweep.clean_job()
+        self.jobs += 2
+
+        # Run both jobs and compare them with the model
+        writes = len(env.mem.writes)
+        trace = self.probe.begin()
+        problems = []
+        try:
+            results = await env.run_more(self.ring, model, max_cycles=30_000)
+            self.ring.retire(self.ring.tail - self.ring.head)
+        except TestFailure as error:
+            problems.append(str(error))
+            results = []
+        if len(results) == 2:
+            bad, good = results
+            want = (STATUS_ABORTED, code, failing + 1, fault)
+            if (bad.status, bad.error, bad.index, bad.fault_addr) != want:
+                problems.append(f"model outcome {bad.outcomes()}, planned {want}")
+            if good.status != STATUS_OK:
+                problems.append(f"model outcome {good.outcomes()} for the clean job")
+        elif not problems:
+            problems.append(f"the model finished {len(results)} of 2 jobs")
+        if any("watchdog" in problem for problem in problems):
+            return Run(label, problems)
+
+        # Check the ports where the model leaves bytes undefined
+        new_writes = env.mem.writes[writes:]
+        found, events = check_failing_job(env, trace, new_writes, base, stores, blocked, failing, record)
+        problems += found
+        clean_seen = sorted(drain_writes(env, new_writes, clean_base, clean_base + AREA_BYTES))
+        clean_want = sorted(row for store in clean_stores for row in store.rows)
+        if clean_seen != clean_want:
+            problems.append(f"the clean job stored {len(clean_seen)} rows, expected exactly its {len(clean_want)}")
+        problems += await clear_error_report(env, model, code)
+        errors = [cycle for cycle, ident, resp_seen in trace.b if ident == DRAIN_ID and resp_seen >= RESP_SLVERR]
+        if not errors:
+            problems.append("no error response seen")
+        return Run(label, problems, errors[0] if errors else None, events, (failing_id, clean_id))
+
+    async def window(self, name, shape, timing, failing, event, offsets, needed, hold=None, row=None, measure="error"):
+        """Sweep the error of one row across an event, one job per offset; returns the offsets reached.
+
+        event(events, timing) gives the event's cycle in a run, or with
+        events None its cycle from the first store of the calibration. The
+        offset is that of the error response, or with measure "abort" that
+        of the array's abort.
+        """
+        env = self.env
+        rows = timing["rows"][failing]
+        delay = timing["delay"]
+        planned = event(None, timing)
+
+        # Take the latest row that opens its line and can still answer before the earliest offset
+        if row is None:
+            earliest = planned + offsets[0]
+            opening = first_on_line(timing["rows"], failing)
+            candidates = [n for n in opening if timing["aw"][rows[n]] + delay + WRITE_LATENCY + 2 <= earliest]
+            if not candidates:
+                raise TestFailure(f"{name}: no row of descriptor {failing + 1} is stored early enough to answer {-offsets[0]} cycles before the event")
+            row = candidates[-1]
+        stored = timing["aw"][rows[row]]
+        correction = None
+        reached = []
+        for step, offset in enumerate(offsets):
+            latency = max(0, planned + offset - stored - delay - (correction or 0))
+            resp = RESP_SLVERR if step % 2 == 0 else RESP_DECERR
+            label = f"{name}: row {row} of descriptor {failing + 1} answered after {latency} cycles"
+            run = await self.run(label, shape, failing, row, latency, resp, hold)
+            where = "not timed"
+            if run.error_at is not None and run.events:
+                at = run.events["abort"] if measure == "abort" else run.error_at
+                seen = at - event(run.events, timing)
+                reached.append(seen)
+
+                # Learn the lag of the first run, which for an abort includes the retirement
+                if correction is None and abs(seen - offset) <= 16:
+                    correction = seen - offset
+                where = (f"{measure} {seen:+d} cycles from the event (planned {offset:+d}), abort {run.events['abort'] - run.error_at:+d} "
+                         f"from the error, {run.events['stored']} rows stored")
+            if run.problems:
+                self.failures.append(f"{label} ({where}): " + "; ".join(run.problems))
+                env.log.error("%s, %s: FAILED: %s", label, where, "; ".join(run.problems))
+            else:
+                env.log.info("%s, %s: jobs %d and %d match the model", label, where, *run.jobs)
+            if any("watchdog" in problem for problem in run.problems):
+                raise TestFailure("; ".join(self.failures[:4]))
+        missing = [offset for offset in needed if offset not in reached]
+        env.log.info("%s: %d offsets reached, %s to %s", name, len(set(reached)), min(reached, default="?"), max(reached, default="?"))
+        if missing:
+            self.failures.append(f"{name}: offsets {missing} not reached")
+        return reached
+
+
+def first_on_line(rows, failing):
+    """Rows of one descriptor whose 64-byte line no earlier store of the job touches, so that the error there is the first."""
+    earlier = {addr // 64 for store in rows[:failing] for addr in store}
+    opening = []
+    for number, addr in enumerate(rows[failing]):
+        if addr // 64 not in earlier:
+            opening.append(number)
+        earlier.add(addr // 64)
+    return opening
+
+
+def at_take(number):
+    """The take of array descriptor number, seen or else from the calibration."""
+
+    def event(events, timing):
+        if events is None:
+            return timing["takes"][number]
+        takes = events["takes"]
+        return takes[number] if len(takes) > number else events["origin"] + timing["takes"][number]
+
+    return event
+
+
+def at_store(store, row):
+    """The AW of one result row, seen or else from the calibration."""
+
+    def event(events, timing):
+        addr = timing["rows"][store][row]
+        if events is None:
+            return timing["aw"][addr]
+        return events["aw"].get(addr, events["origin"] + timing["aw"][addr])
+
+    return event
+
+
+def at_answer(store, row):
+    """The B response of one result row."""
+
+    def event(events, timing):
+        addr = timing["rows"][store][row]
+        if events is None:
+            return timing["b"][addr]
+        return events["b"].get(addr) or events["origin"] + timing["b"][addr]
+
+    return event
+
+
+@cocotb.test()
+async def store_error_sweep(dut):
+    """SLVERR and DECERR on a result store swept across the next take, its first row, the failing last row and the retire queue."""
+    env = Env(dut, config=MemoryConfig(read_latency=8, write_latency=WRITE_LATENCY))
+    await env.start()
+    if env.training != 1:
+        raise TestFailure("this test needs the training build")
+    log = dut._log
+    rng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    sweep = Sweep(env, model, ring, rng)
+    probe = Probe(env)
+    hunt = Hunt(env, model, ring, sweep, probe)
+    started = time.monotonic()
+
+    # Load the operands once
+    sweep.setup_job()
+    await env.run(ring, model)
+    ring.retire(ring.tail - ring.head)
+    log.info("operands loaded")
+
+    # Sweep an error on the long GEMM across the next take, the next first row and its own last row
+    take_shape = sweep.take_shape
+    timing = await hunt.calibrate("GEMM, CONV, DWCONV and a blocked GEMM", take_shape)
+    offsets = range(-SPAN, SPAN + 1)
+    needed = range(-NEEDED, NEEDED + 1)
+    gemm_last = len(timing["rows"][0]) - 1
+    dw_last = len(timing["rows"][2]) - 1
+    windows = (
+        ("GEMM error around the take of the CONV", 0, at_take(1), "error"),
+        ("GEMM error around the first row of the CONV", 0, at_store(1, 0), "error"),
+        ("GEMM error around the last row of the GEMM", 0, at_store(0, gemm_last), "error"),
+        ("GEMM abort around the take of the DWCONV", 0, at_take(2), "abort"),
+        ("GEMM abort around the first row of the DWCONV", 0, at_store(2, 0), "abort"),
+        ("CONV error around the first row of the DWCONV", 1, at_store(2, 0), "error"),
+        ("DWCONV error around the last row of the DWCONV", 2, at_store(2, dw_last), "error"),
+    )
+    for name, failing, event, measure in windows:
+        await hunt.window(name, take_shape, timing, failing, event, offsets, needed, measure=measure)
+        log.info("%s: %.0f s so far", name, time.monotonic() - started)
+
+    # Sweep an error on the first row of the third of seven GEMMs across the retirement of the second, while four wait
+    for last_rows in (2, 1):
+        shape = lambda base, rows=last_rows: sweep.queue_shape(base, rows)
+        name = f"retire queue, third of seven GEMMs with {last_rows} rows"
+        timing = await hunt.calibrate(name, shape, hold=1)
+        await hunt.window(f"{name}, error after the last B of the second", shape, timing, 2, at_answer(1, 1), QUEUE_OFFSETS, QUEUE_NEEDED,
+                          hold=1, row=0)
+    log.info("%d jobs in %.0f s, %d failed", hunt.jobs, time.monotonic() - started, len(hunt.failures))
+    if hunt.failures:
+        raise TestFailure(f"{len(hunt.failures)} failures: " + "; ".join(hunt.failures[:6]))
