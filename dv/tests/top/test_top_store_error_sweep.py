@@ -593,6 +593,11 @@ async def store_error_sweep(dut):
         timing = await hunt.calibrate(name, shape, hold=1)
         await hunt.window(f"{name}, error after the last B of the second", shape, timing, 2, at_answer(1, 1), QUEUE_OFFSETS, QUEUE_NEEDED,
                           hold=1, row=0)
+    # Sweep an error on the second GEMM's last row, which holds the queue, across the last row of the seventh
+    shape = lambda base: sweep.queue_shape(base, 2)
+    name = "retire queue, second of seven GEMMs failing"
+    timing = await hunt.calibrate(name, shape)
+    await hunt.window(f"{name}, error around the last row of the seventh", shape, timing, 1, at_store(6, 1), offsets, needed, row=1)
     log.info("%d jobs in %.0f s, %d failed", hunt.jobs, time.monotonic() - started, len(hunt.failures))
     if hunt.failures:
         raise TestFailure(f"{len(hunt.failures)} failures: " + "; ".join(hunt.failures[:6]))
