@@ -295,7 +295,7 @@ def check_failing_job(env, trace, writes, base, stores, blocked, failing, record
         problems.append("the array saw no abort before the record")
         return problems, None
     abort_at = aborts[0]
-    failing_b = [b_cycle for n, (_, _, b_cycle, _) in enumerate(paired[:needed])]
+    failing_b = [b_cycle for _, _, b_cycle, _ in paired[:needed]]
     if len(failing_b) == needed and None not in failing_b and abort_at <= max(failing_b):
         problems.append(f"abort at cycle {abort_at}, not after the failing descriptor's last B at {max(failing_b)}")
     late = [cycle for cycle in trace.late if cycle <= record_at]
