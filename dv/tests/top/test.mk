@@ -175,3 +175,7 @@ $(eval $(call top_module_test,top_error_watchdog_races,watchdog_races,173,0,test
 $(eval $(call top_module_test,top_error_store_races,store_races,174,1,test_top_error_races))
 $(eval $(call top_module_test,top_error_fetch_races,fetch_races,175,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top_error_races))
+
+# Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
+$(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
+top_store_error_sweep_TIMEOUT := 600
