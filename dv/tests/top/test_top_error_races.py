@@ -343,7 +343,7 @@ async def sweep_dma_against(env, model, rig, probe, rival, rival_codes, label):
 
     # Go from late DMA errors to early ones, so that the rival's delay is measured in this job before it has to be estimated
     delays = {"rival": rival_delay}
-    for step in range(10, -11, -1):
+    for step in range(16, -17, -1):
         await attempt(max(1, centre + step), step)
 
     # Retry the offsets next to the tie that response jitter skipped
