@@ -166,6 +166,10 @@ PNR_COLUMNS = (
 )
 
 
+# Hold slack that every laid-out block keeps at both corners, in ps
+HOLD_FLOOR_PS = 20
+
+
 def pnr(folders):
     """One table row per laid-out block from the sign-off report; fails on any miss."""
     rows = []
@@ -185,10 +189,12 @@ def pnr(folders):
         xsim_log = folder / "xsim" / "sim.log"
         known = xsim_log.is_file() and re.search(r"^PASS", xsim_log.read_text(), re.MULTILINE)
         slacks = [figures[key] for key in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")]
+        holds = [figures[key] for key in ("wc_hold", "bc_hold")]
         block_misses = [
             text
             for text, missed in (
                 ("negative slack", min(slacks) < 0),
+                (f"hold slack below {HOLD_FLOOR_PS} ps", min(holds) < HOLD_FLOOR_PS),
                 ("unrouted nets", figures["unrouted_nets"] != 0),
                 ("router DRC violations", figures["drc_count"] != 0),
                 ("ports without a minimum or maximum delay", figures["port_delay_misses"] != 0),
@@ -220,6 +226,7 @@ def pnr(folders):
     for row in rows:
         print("  ".join(f"{cell:<{width}}" for cell, (_, width) in zip(row, PNR_COLUMNS)))
     print("Slacks are worst/total negative in ps at 2.5 ns. WC is the slow corner, BC the fast one.")
+    print(f"Hold slack must be at least {HOLD_FLOOR_PS} ps at both corners.")
     print("Min/max delays counts the ports that have both. Proof times add up the proofs of the block.")
     for line in times:
         print(line)
