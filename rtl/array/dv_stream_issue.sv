@@ -40,6 +40,7 @@ module dv_stream_issue
   logic                                       tile_pop;
 
   logic                                       busy_q;
+  logic                                       slot_free_q;
   logic                                       in_tile_q;
   dv_issue_tile_t                             cur_tile_q;
   logic           [BLOCKS_W-1:0]              blocks_left_q;
@@ -57,7 +58,6 @@ module dv_stream_issue
   logic           [    COLS-1:0][        7:0] b_scale_q;
 
   logic                                       last_step;
-  logic                                       slot_free;
   logic                                       lanes_ready;
   logic                                       drain_clear;
   logic                                       new_tile;
@@ -108,12 +108,13 @@ module dv_stream_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Start a block only when every lane holds one
+  // Start a block only when every lane holds one. The start takes the free
+  // slot from its own register, because busy_q drives every K-step shift and
+  // its fan-out is too slow for the start path into the transpose stages.
   assign last_step = busy_q && (step_q == cur_tile_q.steps - 1'b1);
-  assign slot_free = !busy_q || last_step;
   assign lanes_ready = (&a_issue_block_valid) && (&b_issue_block_valid);
   assign new_tile = !in_tile_q && tile_valid && (grant_count_q != '0) && (held_tiles_q != 2'd2);
-  assign start_block = !flush && slot_free && lanes_ready && (in_tile_q || new_tile) && drain_clear &&
+  assign start_block = !flush && slot_free_q && lanes_ready && (in_tile_q || new_tile) && drain_clear &&
       fill_done;
 
   // Start from an idle array only once every lane reports its read-ahead
@@ -138,7 +139,7 @@ module dv_stream_issue
   assign tile_pop = start_block && !in_tile_q;
 
   // Close an open tile with one zero block on abort
-  assign close_block = flush && slot_free && in_tile_q && !(busy_q && last_block_q);
+  assign close_block = flush && slot_free_q && in_tile_q && !(busy_q && last_block_q);
 
   assign next_tile = in_tile_q ? cur_tile_q : tile_head;
   assign next_blocks_left = in_tile_q ? blocks_left_q : tile_head.blocks;
@@ -151,6 +152,7 @@ module dv_stream_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q        <= 1'b0;
+      slot_free_q   <= 1'b1;
       in_tile_q     <= 1'b0;
       cur_tile_q    <= '0;
       blocks_left_q <= '0;
@@ -159,6 +161,7 @@ module dv_stream_issue
       last_block_q  <= 1'b0;
     end else if (start_block || close_block) begin
       busy_q        <= 1'b1;
+      slot_free_q   <= (next_tile.steps == 4'd1);
       step_q        <= '0;
       cur_tile_q    <= next_tile;
       first_block_q <= !in_tile_q;
@@ -171,6 +174,7 @@ module dv_stream_issue
       end else begin
         step_q <= step_q + 1'b1;
       end
+      slot_free_q <= last_step || (4'(step_q + 1'b1) == cur_tile_q.steps - 1'b1);
       if (flush) begin
         last_block_q <= 1'b1;
         in_tile_q    <= 1'b0;

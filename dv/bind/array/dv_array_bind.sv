@@ -32,7 +32,10 @@ bind dv_array dv_array_checker #(
     .array_mux_w_valid     (array_mux_w_valid),
     .mux_array_w_ready     (mux_array_w_ready),
     .array_mux_w           (array_mux_w),
-    .array_mux_b_ready     (array_mux_b_ready)
+    .array_mux_b_ready     (array_mux_b_ready),
+    .issue_busy            (u_issue.busy_q),
+    .issue_last_step       (u_issue.last_step),
+    .issue_slot_free       (u_issue.slot_free_q)
 );
 
 bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (

@@ -34,8 +34,16 @@ module dv_array_checker
     input logic                         array_mux_w_valid,
     input logic                         mux_array_w_ready,
     input dv_axi_w_t                    array_mux_w,
-    input logic                         array_mux_b_ready
+    input logic                         array_mux_b_ready,
+    input logic                         issue_busy,
+    input logic                         issue_last_step,
+    input logic                         issue_slot_free
 );
+
+  // Keep the issue's start register equal to the slot it stands for
+  a_issue_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_slot_free == (!issue_busy || issue_last_step));
 
   // Hold a result store until the port takes it
   a_aw_stable :
