@@ -48,8 +48,14 @@ dv_cmd_SYN_ENDS := 200000
 dv_dma_SYN_ENDS := 200000
 dv_pe_SYN_STAGES := 1
 dv_pe_SYN_REF := 1
-dv_array_SYN_KEEP := dv_pe
-dv_npu_top_SYN_KEEP := dv_pe
+# Keep the drain's FP32 adder too. Flattened, its eight copies came out
+# differently on the full-size top, one of them 48 ps short of the clock.
+dv_array_SYN_KEEP := dv_pe dv_pe_fadd
+dv_npu_top_SYN_KEEP := dv_pe dv_pe_fadd
+# Kept modules inside a unit, dropped where that unit is a black box,
+# because gatesyn refuses to keep a module that it has not read
+dv_array_drain_SYN_INSIDE := dv_pe_fadd
+syn_keep = $(filter-out $2 $(foreach b,$2,$($b_SYN_INSIDE)),$($1_SYN_KEEP))
 syn_sdc = $(or $($1_SYN_SDC),syn/constraints.sdc)
 syn_lists = $(call unit_lists,$(call syn_unit,$1))
 
@@ -59,7 +65,7 @@ define syn_run
 mkdir -p $2 && echo "synth $1: $(or $3,default parameters) -> $2" && \
 if TMPDIR=/tmp gatesyn tools/syn.tcl top=$1 out=$2 sdc=$5 lists=$(call commas,$4) \
     params=$(call commas,$3) libs=$(call commas,$(SYN_LIBS)) threads=$(SYN_THREADS) \
-    stages=$(or $7,$($1_SYN_STAGES),0) keep=$(call commas,$(filter-out $8,$($1_SYN_KEEP))) boxes=$(call commas,$8) \
+    stages=$(or $7,$($1_SYN_STAGES),0) keep=$(call commas,$(call syn_keep,$1,$8)) boxes=$(call commas,$8) \
     ref=$(or $($1_SYN_REF),$6,0) ends=$(or $($1_SYN_ENDS),0) aim=$(or $($1_SYN_AIM),1) > $2/syn.log 2>&1; \
 then $(PYTHON) tools/syn_report.py check $2; \
 else echo "synth $1: gatesyn failed, see $2/syn.log"; tail -20 $2/syn.log; exit 1; fi
