@@ -179,3 +179,10 @@ $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top
 # Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
 $(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
 top_store_error_sweep_TIMEOUT := 600
+
+# Aborts swept across VQ takes, writes and retirements, VQ shapes at their edges, and traps, in test_top_vq_races.py
+$(eval $(call top_module_test,top_vq_abort_inference,vq_abort_sweep,181,0,test_top_vq_races))
+$(eval $(call top_module_test,top_vq_abort_training,vq_abort_sweep,182,1,test_top_vq_races))
+top_vq_abort_inference_TIMEOUT := 600
+top_vq_abort_training_TIMEOUT := 600
+$(eval $(call top_module_test,top_vq_edges,vq_edges,183,1,test_top_vq_races))
