@@ -186,3 +186,9 @@ $(eval $(call top_module_test,top_vq_abort_training,vq_abort_sweep,182,1,test_to
 top_vq_abort_inference_TIMEOUT := 600
 top_vq_abort_training_TIMEOUT := 600
 $(eval $(call top_module_test,top_vq_edges,vq_edges,183,1,test_top_vq_races))
+$(eval $(call top_module_test,top_vq_trap_inference,vq_trap_sweep,184,0,test_top_vq_races))
+$(eval $(call top_module_test,top_vq_trap_training,vq_trap_sweep,185,1,test_top_vq_races))
+# The largest VEC row and column-axis QUANT that the 16-bit counts allow, in a scratchpad of 256 KiB
+$(eval $(call top_test,top_vq_largest,vq_largest,186,1,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
+top_vq_largest_MODULE := test_top_vq_races
+top_vq_largest_TIMEOUT := 600

@@ -41,7 +41,8 @@ FIRST_ROWS = 24
 CALIBRATION_LATENCY = 1500
 WINDOW = 6
 CMD_INDEX_SHIFT = 32 + 512
-DONE_INDEX_SHIFT = 4 + 64 + 8 + 1
+DONE_CODE_SHIFT = 4 + 64
+DONE_INDEX_SHIFT = DONE_CODE_SHIFT + 8 + 1
 
 # Positions in the failing job
 FIRST_AT = 2
@@ -76,6 +77,7 @@ class VqEvents:
     writes: list = field(default_factory=list)
     abort: int = None
     after_abort: list = field(default_factory=list)
+    errors: list = field(default_factory=list)
 
 
 class VqProbe:
@@ -118,9 +120,13 @@ class VqProbe:
                 if took and int(queue.cmd_eng_cmd_valid.value) and int(queue.eng_cmd_cmd_ready.value):
                     index = int(queue.cmd_eng_cmd.value) >> CMD_INDEX_SHIFT & 0xFFFF
                     events.takes.setdefault(index, cycle)
-                if done and int(queue.eng_cmd_done_valid.value):
-                    index = int(queue.eng_cmd_done.value) >> DONE_INDEX_SHIFT & 0xFFFF
-                    events.dones.setdefault(index, cycle)
+                if events.abort is None and int(queue.eng_cmd_done_valid.value):
+                    word = int(queue.eng_cmd_done.value)
+                    index = word >> DONE_INDEX_SHIFT & 0xFFFF
+                    if word >> (DONE_INDEX_SHIFT - 1) & 1:
+                        events.errors.append((cycle, index, word >> DONE_CODE_SHIFT & 0xFF))
+                    if done:
+                        events.dones.setdefault(index, cycle)
 
             # Count write handshakes on both ports up to the abort
             handshakes = bin(int(vq.wr_valid.value) & int(vq.wr_ready.value)).count("1")
@@ -222,18 +228,9 @@ def later_vec(source):
     return enc.Vec(ops=0, rows=2, cols=16, src_addr=source, dst_addr=SPM_LATER_DST, src_pitch=64, dst_pitch=64)
 
 
-def words_outside(seen, old, new, defined):
-    """32-byte words of a read-back range that hold neither the old nor the new bytes."""
-    count = 0
-    for lo in range(0, seen.size, 32):
-        part = slice(lo, lo + 32)
-        mask = defined[part]
-        if not mask.any():
-            continue
-        if (seen[part][mask] == old[part][mask]).all() or (seen[part][mask] == new[part][mask]).all():
-            continue
-        count += 1
-    return count
+def bytes_outside(seen, old, new, defined):
+    """Bytes of a read-back range that hold neither their old value nor the descriptor's result."""
+    return int((defined & (seen != old) & (seen != new)).sum())
 
 
 async def abort_sweep_body(dut):
@@ -355,7 +352,7 @@ async def abort_sweep_body(dut):
                     if bad.size:
                         problems.append(f"{label} retired before the abort but 0x{where + bad[0]:x} and {bad.size - 1} more bytes differ from its result")
                 else:
-                    state[label] += f" ({words_outside(now, before[0], after[0], before[1] & after[1])} words neither old nor new)"
+                    state[label] += f" ({bytes_outside(now, before[0], after[0], before[1] & after[1])} bytes neither old nor new)"
             return events, accept, problems, state
 
         # Calibrate the subject's take, first and last writes and retirement against a late error
@@ -615,3 +612,183 @@ async def vq_edges(dut):
              wait(enc.QUEUE_DMA, 2, 1), dma_store(0, EDGE_CHECK + 0xA0_0000, whole)])
     await run_checked(rig, f"VEC of one row of {whole // 4} columns in place over the whole scratchpad", [ok])
     env.log.info("VQ edges done in %.0f s", time.monotonic() - started)
+
+
+# A trap in the last element of a VQ descriptor against a DMA error of a later descriptor
+
+SPM_TRAP = 0x4000
+TRAP_AT = 2
+TRAP_LOAD_AT = 3
+TRAP_SWEEP = 8
+
+
+def trap_subjects(training):
+    by_rows = enc.Quant(fmt=2, round=enc.ROUND_SR if training else enc.ROUND_RNE, flag_mode=enc.FLAGS_TRAP, rows=3, cols=40, src_addr=SPM_TRAP,
+                        dst_addr=SPM_SUBJECT_DST, scale_addr=SPM_SUBJECT_SCALES, src_pitch=160, dst_pitch=64, scale_pitch=2)
+    if training:
+        by_columns = enc.Quant(fmt=5, axis=enc.AXIS_COL, round=enc.ROUND_SR, flag_mode=enc.FLAGS_TRAP, rows=40, cols=12, src_addr=SPM_TRAP,
+                               dst_addr=SPM_SUBJECT_DST, scale_addr=SPM_SUBJECT_SCALES, src_pitch=64, dst_pitch=32, scale_pitch=2)
+        return [("QUANT E4M3 by rows, stochastic", by_rows, 2 * 40 + 39), ("QUANT E2M1 by columns, stochastic", by_columns, 39 * 16 + 11)]
+    vec_trap = enc.Vec(ops=enc.VEC_SCALE | enc.VEC_GELU, flag_mode=enc.FLAGS_TRAP, rows=6, cols=40, src_addr=SPM_TRAP, dst_addr=SPM_SUBJECT_DST,
+                       scale_addr=SPM_SCALE, src_pitch=160, dst_pitch=160)
+    return [("VEC scale and GELU", vec_trap, 5 * 40 + 39), ("QUANT E4M3 by rows", by_rows, 2 * 40 + 39)]
+
+
+@cocotb.test()
+async def vq_trap_sweep(dut):
+    """A trap on the last element of a VEC or QUANT, swept cycle by cycle against a DMA read error of a later descriptor."""
+    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    await env.start()
+    log = dut._log
+    rng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = VqProbe(env)
+    started = time.monotonic()
+    seed = 0x7AB0000
+
+    # Load the clean source, the scales and old destination bytes
+    images = {
+        SPM_CLEAN: fp32(rng.standard_normal(SOURCE_BYTES // 4)),
+        SPM_SCALE: fp32(rng.uniform(0.5, 2.0, 64)),
+        SPM_SUBJECT_DST: rng.integers(0, 256, SUBJECT_BYTES, dtype=np.uint8).tobytes(),
+        SPM_LATER_DST: rng.integers(0, 256, LATER_BYTES, dtype=np.uint8).tobytes(),
+    }
+    body = []
+    for spm_addr, data in images.items():
+        env.load(model, PREFILL + spm_addr, data)
+        body.append(dma_load(PREFILL + spm_addr, spm_addr, len(data)))
+    env.load(model, FAIL, bytes(64))
+    rig.add(body)
+    await env.run(ring, model)
+
+    failures = []
+    for number, (name, trap, last) in enumerate(trap_subjects(env.training)):
+        clean = replace(trap, src_addr=SPM_CLEAN, flag_mode=enc.FLAGS_STICKY)
+
+        # Load a source whose last element is NaN, and take the trapping result from the model
+        values = rng.standard_normal(SOURCE_BYTES // 4).astype(np.float32)
+        values[last] = np.nan
+        image = PREFILL + 0x10_0000 * (number + 1)
+        env.load(model, image, fp32(values))
+        rig.add([dma_load(image, SPM_TRAP, SOURCE_BYTES)])
+        rig.add([wait(enc.QUEUE_VQ, 0, 0), trap], seed=seed)
+        results = await rig.run()
+        await clear_reports(env, model)
+        if results[-1].error != ERR_FP_TRAP:
+            raise TestFailure(f"{name}: the model does not trap: {results[-1].status}/0x{results[-1].error:02x}")
+        golden = rig.spm(SPM_SUBJECT_DST, SUBJECT_BYTES)
+
+        async def attempt(latency, resp):
+            env.mem.latencies.clear()
+            env.mem.add_latency(FAIL, FAIL + 64, read=latency)
+            env.mem.errors.clear()
+            model.mem.errors.clear()
+            env.add_error(model, FAIL, FAIL + 64, resp, on_write=False)
+            failing = rig.add([first_vec(), trap, dma_load(FAIL, SPM_LOAD_DST, 64), later_vec(SPM_CLEAN)], seed=seed)
+            rig.add([dma_store(SPM_SUBJECT_DST, CHECK, SUBJECT_BYTES, sem=1), wait(enc.QUEUE_VQ, 1, 1), replace(clean, **enc.signal_fields(2)),
+                     wait(enc.QUEUE_DMA, 2, 1), dma_store(SPM_SUBJECT_DST, CHECK + 0x2000, SUBJECT_BYTES)], seed=seed ^ 0x55)
+            reads = len(env.mem.reads)
+            probe.begin()
+            problems = []
+            try:
+                await rig.run()
+            except TestFailure as error:
+                problems.append(str(error))
+            await clear_reports(env, model)
+            data = env.mem.read(RECORDS + 64 * failing, 64)
+            record = (data[4], data[5], int.from_bytes(data[8:10], "little"), int.from_bytes(data[12:20], "little"))
+            accept = next((burst.accept for burst in env.mem.reads[reads:] if burst.addr == FAIL), None)
+            events = probe.events
+            trap_at = next((cycle for cycle, index, code in events.errors if index == TRAP_AT and code == ERR_FP_TRAP), None)
+            dma_at = next((cycle for cycle, index, code in events.errors if index == TRAP_LOAD_AT), None)
+            return record, accept, trap_at, dma_at, events, problems
+
+        # Calibrate the trap with a late DMA error and the DMA report with an early one
+        record, accept, trap_at, _, _, problems = await attempt(CALIBRATION_LATENCY, RESP_SLVERR)
+        if problems or record[1] != ERR_FP_TRAP or accept is None or trap_at is None:
+            raise TestFailure(f"{name}: calibration with a late DMA error: record {record}, trap at {trap_at}, AR at {accept}: {problems}")
+        trap_mark = trap_at - accept
+        record, accept, _, dma_at, _, problems = await attempt(1, RESP_SLVERR)
+        if problems or record[1] != ERR_DMA_RD_SLVERR or accept is None or dma_at is None:
+            raise TestFailure(f"{name}: calibration with an early DMA error: record {record}, DMA report at {dma_at}, AR at {accept}: {problems}")
+        report = dma_at - accept - 1
+        centre = trap_mark - report
+        log.info("%s: trap %d cycles after the failing AR, DMA report latency + %d; latency %d meets the trap", name, trap_mark, report, centre)
+
+        # Sweep the DMA error across the trap, where a tie goes to the DMA
+        offsets = set()
+        for step in range(-TRAP_SWEEP, TRAP_SWEEP + 1):
+            latency = max(1, centre + step)
+            resp = RESP_SLVERR if step % 2 == 0 else RESP_DECERR
+            code = ERR_DMA_RD_SLVERR if resp == RESP_SLVERR else ERR_DMA_RD_DECERR
+            record, accept, trap_at, dma_at, events, problems = await attempt(latency, resp)
+            if accept is None:
+                problems.append("failing AR not seen")
+                offset = None
+            else:
+                trap_cycle = trap_at if trap_at is not None else accept + trap_mark
+                dma_cycle = dma_at if dma_at is not None else accept + latency + report
+                offset = dma_cycle - trap_cycle
+                offsets.add(offset)
+                expected = (STATUS_ABORTED, code, TRAP_LOAD_AT, FAIL) if offset <= 0 else (STATUS_ABORTED, ERR_FP_TRAP, TRAP_AT, 0)
+                if record != expected:
+                    problems.append(f"record {record}, expected {expected}")
+                if record[1] == ERR_FP_TRAP:
+                    seen = rig.memory(CHECK, SUBJECT_BYTES)
+                    bad = np.nonzero(golden[1] & (seen != golden[0]))[0]
+                    if bad.size:
+                        problems.append(f"trapping descriptor left 0x{SPM_SUBJECT_DST + bad[0]:x} and {bad.size - 1} more bytes unwritten")
+            label = f"{name}, DMA error {offset if offset is None else f'{offset:+d}'} cycles from the trap (latency {latency})"
+            if problems:
+                failures.append(f"{label}: " + "; ".join(problems))
+                log.error("%s FAILED: %s", label, "; ".join(problems))
+            else:
+                log.info("%s: record code 0x%02x index %d, memory, registers and the clean job match the model", label, record[1], record[2])
+        missing = [offset for offset in range(-4, 5) if offset not in offsets]
+        if missing:
+            failures.append(f"{name}: DMA error offsets {missing} from the trap not reached")
+        log.info("%s: offsets %s, %.0f s so far", name, sorted(offsets), time.monotonic() - started)
+
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def vq_largest(dut):
+    """A VEC of one row of 65,535 columns in place, and a column-axis QUANT of 65,535 rows from a source pitch of 0."""
+    env = Env(dut, config=MemoryConfig(read_latency=20, write_latency=20, in_order=False))
+    await env.start()
+    rng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, 64)
+    rig = Rig(env, model, ring)
+    most = 0xFFFF
+    if 4 * most > env.spm_bytes:
+        raise TestFailure(f"a row of {most} FP32 columns does not fit a scratchpad of {env.spm_bytes} bytes")
+    started = time.monotonic()
+
+    # Quantize one element repeated down 65,535 rows into 2,048 blocks of one element row
+    values = rng.standard_normal(most).astype(np.float32)
+    values[0] = np.float32(-2.75)
+    env.load(model, PREFILL, fp32(values))
+    blocks = -(-most // 32)
+    column = enc.Quant(fmt=5, axis=enc.AXIS_COL, round=enc.ROUND_SR, flag_mode=enc.FLAGS_STICKY, rows=most, cols=1, src_addr=0,
+                       dst_addr=0x1_0000, scale_addr=0x2_0000, src_pitch=0, **enc.signal_fields(2))
+    rig.add([dma_load(PREFILL, 0, 32, sem=1), wait(enc.QUEUE_VQ, 1, 1), column, wait(enc.QUEUE_DMA, 2, 1),
+             dma_store(0x1_0000, CHECK, 16 * blocks), dma_store(0x2_0000, CHECK + 0x1_0000, blocks)], seed=0x600D)
+    results = await env.run(ring, model, max_cycles=400_000)
+    if results[-1].status != STATUS_OK:
+        raise TestFailure(f"the model does not finish the column QUANT: {results[-1].status}/0x{results[-1].error:02x}")
+    env.log.info("column-axis QUANT of %d rows into %d blocks matches the model, %.0f s", most, blocks, time.monotonic() - started)
+
+    # Run GELU over one row of 65,535 columns in place
+    env.load(model, PREFILL, fp32(values))
+    rig.add([dma_load(PREFILL, 0, 4 * most, sem=1), wait(enc.QUEUE_VQ, 1, 1),
+             enc.Vec(ops=enc.VEC_GELU, flag_mode=enc.FLAGS_STICKY, rows=1, cols=most, src_addr=0, dst_addr=0, **enc.signal_fields(2)),
+             wait(enc.QUEUE_DMA, 2, 1), dma_store(0, CHECK + 0x10_0000, 4 * most)])
+    results = await rig.run(max_cycles=400_000)
+    if results[-1].status != STATUS_OK:
+        raise TestFailure(f"the model does not finish the long VEC: {results[-1].status}/0x{results[-1].error:02x}")
+    env.log.info("VEC of one row of %d columns in place matches the model, %.0f s", most, time.monotonic() - started)
