@@ -45,7 +45,6 @@ DONE_CODE_SHIFT = 4 + 64
 DONE_INDEX_SHIFT = DONE_CODE_SHIFT + 8 + 1
 
 # Positions in the failing job
-FIRST_AT = 2
 SUBJECT_AT = 3
 LATER_AT = 4
 
