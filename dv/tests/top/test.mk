@@ -179,3 +179,11 @@ $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top
 # Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
 $(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
 top_store_error_sweep_TIMEOUT := 600
+
+# Register port corners and doorbell races, in test_top_register_races.py
+$(eval $(call top_module_test,top_register_channels,register_channels,181,0,test_top_register_races))
+$(eval $(call top_module_test,top_register_strobes_live,register_strobes_live,182,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_steps,doorbell_steps,183,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_tail_race,doorbell_tail_race,184,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_stop_start,doorbell_stop_start,185,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_enable_race,doorbell_enable_race,186,0,test_top_register_races))
