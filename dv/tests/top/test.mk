@@ -187,3 +187,4 @@ $(eval $(call top_module_test,top_doorbell_steps,doorbell_steps,183,0,test_top_r
 $(eval $(call top_module_test,top_doorbell_tail_race,doorbell_tail_race,184,0,test_top_register_races))
 $(eval $(call top_module_test,top_doorbell_stop_start,doorbell_stop_start,185,0,test_top_register_races))
 $(eval $(call top_module_test,top_doorbell_enable_race,doorbell_enable_race,186,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,test_top_register_races))

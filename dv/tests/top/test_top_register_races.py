@@ -86,6 +86,7 @@ class RegisterPort:
         self.faults = []
         self.fetches = []
         self.records = []
+        self.fetch_returns = []
         self.held = {}
         self._take_over()
         self.task = cocotb.start_soon(self._run())
@@ -252,6 +253,8 @@ class RegisterPort:
         dut = self.dut
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(dut.m_axi_arid.value) == COMMAND_ID:
             self.fetches.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1))
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value) and int(dut.m_axi_rid.value) == COMMAND_ID:
+            self.fetch_returns.append(cycle)
         if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == COMMAND_ID:
             self.records.append((cycle, int(dut.m_axi_awaddr.value)))
 
@@ -850,4 +853,53 @@ async def doorbell_enable_race(dut):
     for text in mismatches:
         log.error("%s", text)
     expect(not mismatches, f"{len(mismatches)} RWS writes answered against STATUS.STOPPED of their cycle: {mismatches[0] if mismatches else ''}")
+    port.check()
+
+
+@cocotb.test()
+async def doorbell_stop_fetch(dut):
+    """CONTROL stop while ring fetches are out under a long read latency, then a restart, swept across the fetch."""
+    latency = 150
+    env, port = await start(dut, MemoryConfig(read_latency=latency, write_latency=6))
+    log = dut._log
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, 256)
+    env.driver = await env.program_ring(ring)
+    model.load_ring(ring)
+    seen = []
+    for number, delay in enumerate(list(range(0, 12, 2)) + list(range(latency - 4, latency + 30, 3))):
+        ring.retire(ring.tail - ring.head)
+        job_id = 300 + number
+        first = small_job(env, model, ring, job_id)
+        small_job(env, model, ring, job_id + 100)
+        results = advance(env, model, ring)
+        env.driver.write_slots(ring.tail)
+        env.driver.posted = ring.tail
+
+        # Post two jobs, clear ENABLE delay cycles later and poll STATUS
+        at = port.cycle + 3
+        port.post_write(REGS["TAIL"], ring.tail % ring.entries, address_at=at, data_at=at)
+        stop = port.post_write(REGS["CONTROL"], 0, address_at=at + delay, data_at=at + delay)
+        await port.finish(stop)
+        while True:
+            probe = await port.finish(port.post_read(REGS["STATUS"]))
+            if probe.rdata & STATUS_STOPPED:
+                break
+            expect(port.cycle - stop.data_cycle < 5000, f"STOPPED not set after a stop {delay} cycles after TAIL")
+        fetches = [cycle for cycle, _, _ in port.fetches if cycle < probe.address_cycle]
+        returns = [cycle for cycle in port.fetch_returns if cycle < probe.address_cycle]
+        expect(len(returns) >= len(fetches), f"STATUS.STOPPED read 1 at cycle {probe.address_cycle} with {len(fetches) - len(returns)} ring fetches outstanding (stop {delay} cycles after TAIL)")
+        head = await env.read("HEAD")
+        expect(head in (first % ring.entries, (first + 4) % ring.entries, ring.tail % ring.entries), f"HEAD {head} after a stop {delay} cycles after TAIL")
+        done = (head - first) % ring.entries // 4
+        for position, job in enumerate((job_id, job_id + 100)):
+            written = env.mem.read(RECORDS + 64 * job, 64) != bytes(64)
+            expect(written == (position < done), f"record of job {job} written {written} with HEAD {head}")
+        outstanding = len([c for c, _, _ in port.fetches if c <= stop.data_cycle]) - len([c for c in port.fetch_returns if c <= stop.data_cycle])
+        seen.append((delay, outstanding, done))
+
+        # Restart and finish both jobs
+        await env.write("CONTROL", 1)
+        await drain(env, model, results, model.head)
+    log.info("stop delay after TAIL, ring fetches out at the stop and jobs finished before STOPPED: %s", seen)
     port.check()
