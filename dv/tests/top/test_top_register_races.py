@@ -87,6 +87,7 @@ class RegisterPort:
         self.fetches = []
         self.records = []
         self.fetch_returns = []
+        self.fetch_offers = []
         self.held = {}
         self._take_over()
         self.task = cocotb.start_soon(self._run())
@@ -253,6 +254,8 @@ class RegisterPort:
         dut = self.dut
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(dut.m_axi_arid.value) == COMMAND_ID:
             self.fetches.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1))
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arid.value) == COMMAND_ID:
+            self.fetch_offers.append(cycle)
         if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value) and int(dut.m_axi_rid.value) == COMMAND_ID:
             self.fetch_returns.append(cycle)
         if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == COMMAND_ID:
@@ -784,6 +787,7 @@ async def doorbell_enable_race(dut):
     model.enable = True
     outcomes = []
     mismatches = []
+    falls = []
     for delay in range(-1, 10):
         for register in ("HEAD", "RING_BASE_LO"):
             job_id = 200 + 2 * delay + (register == "HEAD") * 40
@@ -805,8 +809,9 @@ async def doorbell_enable_race(dut):
             # Enable, then write the register delay cycles after the enable is taken
             at = port.cycle + 3
             enable = port.post_write(REGS["CONTROL"], 1, address_at=at, data_at=at)
-            probes = [port.post_read(REGS["STATUS"], address_at=at + step) for step in range(6)]
+            probes = [port.post_read(REGS["STATUS"], address_at=at + (delay & 1) + step) for step in range(6)]
             fetched = len(port.fetches)
+            offered = len(port.fetch_offers)
             value = moved % ring.entries if register == "HEAD" else other_base
             # A delay of -1 presents both W beats ahead, so the second AW can follow the first at once
             if delay < 0:
@@ -819,18 +824,19 @@ async def doorbell_enable_race(dut):
             gap = max(change.address_cycle, change.data_cycle) - max(enable.address_cycle, enable.data_cycle)
             expect(change.resp in (OKAY, SLVERR), f"{register} write {gap} cycles after ENABLE answered {change.resp}")
             taken = change.resp == OKAY
+            enabled = max(enable.address_cycle, enable.data_cycle)
             stopped = []
             for probe in probes:
                 await port.finish(probe)
-                stopped.append((probe.address_cycle - enable.data_cycle, probe.rdata & STATUS_STOPPED))
+                stopped.append((probe.address_cycle - enabled, probe.rdata & STATUS_STOPPED))
             outcomes.append((register, gap, "taken" if taken else "refused", stopped))
 
             # A probe read in the cycle the write is taken shows which answer the write must get
             accepted = max(change.address_cycle, change.data_cycle)
             for probe in probes:
                 if probe.address_cycle == accepted and bool(probe.rdata & STATUS_STOPPED) != taken:
-                    mismatches.append(f"{register} write taken at cycle {accepted - enable.address_cycle} after the ENABLE write "
-                                      f"(AW {change.address_cycle - enable.address_cycle}, W {change.data_cycle - enable.address_cycle}) "
+                    mismatches.append(f"{register} write taken at cycle {accepted - enabled} after the ENABLE write "
+                                      f"(AW {change.address_cycle - enabled}, W {change.data_cycle - enabled}) "
                                       f"answered {'OKAY' if taken else 'SLVERR'} while a STATUS read taken in that cycle gave 0x{probe.rdata:x}")
 
             # Run the model on the ring the block must use
@@ -841,18 +847,28 @@ async def doorbell_enable_race(dut):
             model.tail = ring.tail % ring.entries
             results = model.run()
             await drain(env, model, results, model.head)
-            if delay == 0 and register == "HEAD":
-                log.info("first ring fetch %d cycles after the ENABLE write, STATUS.STOPPED reads (cycle, bit) %s",
-                         port.fetches[fetched][0] - enable.data_cycle, stopped)
+            # The first ring fetch must be offered 3 cycles after the first cycle STOPPED reads 0
+            falls.append((stopped, port.fetch_offers[offered] - enabled))
+            if delay in (0, 1) and register == "HEAD":
+                log.info("first ring fetch offered %d and taken %d cycles after the ENABLE write, STATUS.STOPPED reads (cycle, bit) %s",
+                         port.fetch_offers[offered] - enabled, port.fetches[fetched][0] - enabled, stopped)
             await env.stop()
             if taken and register == "RING_BASE_LO":
                 await env.write("RING_BASE_LO", RING_BASE)
                 model.ring_base = RING_BASE
             ring.retire(ring.tail - ring.head)
     log.info("writes after ENABLE (register, cycles after it, outcome): %s", [outcome[:3] for outcome in outcomes])
+    # Every point has the same timing, so both probe phases together place the fall of STOPPED to the cycle
+    last_one = max(cycle for stopped, _ in falls for cycle, bit in stopped if bit)
+    first_zero = min(cycle for stopped, _ in falls for cycle, bit in stopped if not bit)
+    offers = sorted({offer for _, offer in falls})
+    expect(first_zero - last_one == 1 and len(offers) == 1, f"STOPPED reads 1 up to cycle {last_one} and 0 from {first_zero}, first fetches at {offers}")
+    log.info("STOPPED reads 0 from cycle %d after the ENABLE write, first ring fetch offered at cycle %d", first_zero, offers[0])
+    if offers[0] - first_zero != 3:
+        mismatches.append(f"first ring fetch offered {offers[0] - first_zero} cycles after the first cycle STOPPED reads 0, not 3")
     for text in mismatches:
         log.error("%s", text)
-    expect(not mismatches, f"{len(mismatches)} RWS writes answered against STATUS.STOPPED of their cycle: {mismatches[0] if mismatches else ''}")
+    expect(not mismatches, f"{len(mismatches)} disagreements with STATUS.STOPPED: {mismatches[0] if mismatches else ''}")
     port.check()
 
 
