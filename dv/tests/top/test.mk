@@ -192,3 +192,12 @@ $(eval $(call top_module_test,top_vq_trap_training,vq_trap_sweep,185,1,test_top_
 $(eval $(call top_test,top_vq_largest,vq_largest,186,1,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
 top_vq_largest_MODULE := test_top_vq_races
 top_vq_largest_TIMEOUT := 600
+
+# Register port corners and doorbell races, in test_top_register_races.py
+$(eval $(call top_module_test,top_register_channels,register_channels,181,0,test_top_register_races))
+$(eval $(call top_module_test,top_register_strobes_live,register_strobes_live,182,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_steps,doorbell_steps,183,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_tail_race,doorbell_tail_race,184,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_stop_start,doorbell_stop_start,185,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_enable_race,doorbell_enable_race,186,0,test_top_register_races))
+$(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,test_top_register_races))
