@@ -49,6 +49,7 @@ module dv_cmd_fetch
   logic [FETCH_CNT_W-1:0] fetch_pending_q;
   logic fetch_ar_valid_q;
   dv_axi_ax_t fetch_ar_q;
+  logic fetch_ar_carry_q;
 
   logic [RING_IDX_W-1:0] ring_mask;
   logic [RING_IDX_W:0] ring_entries;
@@ -62,8 +63,10 @@ module dv_cmd_fetch
   logic [BURST_W-1:0] fetch_beats_q;
   logic fetch_flush_q;
   logic fetch_hold;
+  logic fetch_hold_q;
+  logic [RING_IDX_W-1:0] fetch_ptr_now;
+  logic [BURST_W-1:0] fetch_beats_now;
   logic fetch_issue;
-  logic [AXI_ADDR_W-1:0] fetch_addr;
   logic [RING_IDX_W:0] fetch_addr_mid;
   logic [AXI_ADDR_W-1:RING_SPAN_W] fetch_base_hi_q;
   logic [AXI_ADDR_W-1:RING_SPAN_W] fetch_base_hi_inc_q;
@@ -84,9 +87,9 @@ module dv_cmd_fetch
   // Ring geometry
   assign ring_entries = (RING_IDX_W + 1)'(1) << regs_fetch_ring_log2;
   assign ring_mask = RING_IDX_W'(ring_entries - 1'b1);
-  assign fetch_avail = (regs_fetch_tail - fetch_ptr_q) & ring_mask;
-  assign fetch_to_end = ring_entries - {1'b0, fetch_ptr_q};
-  assign fetch_page_beat = regs_fetch_ring_base[11:6] + fetch_ptr_q[5:0];
+  assign fetch_avail = (regs_fetch_tail - fetch_ptr_now) & ring_mask;
+  assign fetch_to_end = ring_entries - {1'b0, fetch_ptr_now};
+  assign fetch_page_beat = regs_fetch_ring_base[11:6] + fetch_ptr_now[5:0];
   assign fetch_to_page = 7'(PAGE_BEATS) - {1'b0, fetch_page_beat};
   assign fetch_credit = (FETCH_CNT_W + 1)'(FETCH_DEPTH) - buf_count - fetch_pending_q;
 
@@ -112,17 +115,23 @@ module dv_cmd_fetch
               (RING_IDX_W + 1)'(fetch_credit)))
   );
 
-  // Hold the fetcher one cycle past the flush. RING_BASE and HEAD can be written in the
-  // last stopped cycle, and the copies below must take that write before an AR issues.
+  // Hold the fetcher one cycle past the flush. An RWS write that is checked in the last
+  // stopped cycle lands one cycle later, at the end of the hold.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_flush_q <= 1'b1;
+      fetch_hold_q  <= 1'b1;
     end else begin
       fetch_flush_q <= job_fetch_flush;
+      fetch_hold_q  <= fetch_hold;
     end
   end
 
   assign fetch_hold = job_fetch_flush || fetch_flush_q;
+
+  // Start from the registers in the first cycle after the hold. The pointer copy misses a
+  // write that lands at the end of the hold, and the first AR must issue in this cycle.
+  assign fetch_ptr_now = fetch_hold_q ? (regs_fetch_head & ring_mask) : fetch_ptr_q;
 
   // Register the length; it is stale only in the cycle after an issue, when the AR still
   // waits. It is cleared while held, since the pointer may still take a new HEAD then.
@@ -136,13 +145,14 @@ module dv_cmd_fetch
     end
   end
 
-  assign fetch_issue = !fetch_hold && !fetch_ar_valid_q && (fetch_beats_q != '0);
+  assign fetch_beats_now = fetch_hold_q ? fetch_beats : fetch_beats_q;
+  assign fetch_issue = !fetch_hold && !fetch_ar_valid_q && (fetch_beats_now != '0);
 
-  // Keep the ring base above the index bits, and its increment, in registers. RING_BASE is
-  // written only while the ring is stopped, when the fetcher is held, so the copy is
-  // current whenever an AR issues; the carry out of the index bits then picks one of them.
+  // Keep the ring base above the index bits, and its increment, in registers. They load
+  // through the hold and the cycle after it, so they are current from the first AR on, and
+  // the AR picks one of them at the output by the carry out of the index bits.
   always_ff @(posedge clk) begin
-    if (fetch_hold) begin
+    if (fetch_hold || fetch_hold_q) begin
       fetch_base_hi_q <= regs_fetch_ring_base[AXI_ADDR_W-1:RING_SPAN_W];
       fetch_base_hi_inc_q <= regs_fetch_ring_base[AXI_ADDR_W-1:RING_SPAN_W] + 1'b1;
     end
@@ -151,13 +161,8 @@ module dv_cmd_fetch
   assign fetch_job_base_hi = fetch_base_hi_q;
   assign fetch_job_base_hi_inc = fetch_base_hi_inc_q;
 
-  // Entry address: the low ring base bits plus the index, then the upper part by the carry
-  assign fetch_addr_mid = {1'b0, regs_fetch_ring_base[RING_SPAN_W-1:6]} + {1'b0, fetch_ptr_q};
-  assign fetch_addr = {
-    fetch_addr_mid[RING_IDX_W] ? fetch_base_hi_inc_q : fetch_base_hi_q,
-    fetch_addr_mid[RING_IDX_W-1:0],
-    6'd0
-  };
+  // Entry address: the low ring base bits plus the index
+  assign fetch_addr_mid = {1'b0, regs_fetch_ring_base[RING_SPAN_W-1:6]} + {1'b0, fetch_ptr_now};
 
   // Hold the AR until the mux takes it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,15 +177,24 @@ module dv_cmd_fetch
 
   always_ff @(posedge clk) begin
     if (fetch_issue) begin
-      fetch_ar_q.id    <= ID_CMD_RD;
-      fetch_ar_q.addr  <= fetch_addr;
-      fetch_ar_q.len   <= AXI_LEN_W'(fetch_beats_q - 1'b1);
-      fetch_ar_q.size  <= 3'd6;
+      fetch_ar_q.id <= ID_CMD_RD;
+      fetch_ar_q.addr <= {
+        {(AXI_ADDR_W - RING_SPAN_W) {1'b0}}, fetch_addr_mid[RING_IDX_W-1:0], 6'd0
+      };
+      fetch_ar_q.len <= AXI_LEN_W'(fetch_beats_now - 1'b1);
+      fetch_ar_q.size <= 3'd6;
       fetch_ar_q.burst <= 2'b01;
+      fetch_ar_carry_q <= fetch_addr_mid[RING_IDX_W];
     end
   end
 
-  assign cmd_mux_ar = fetch_ar_q;
+  // Fill in the upper address bits by the carry
+  always_comb begin
+    cmd_mux_ar = fetch_ar_q;
+    cmd_mux_ar.addr[AXI_ADDR_W-1:RING_SPAN_W] = fetch_ar_carry_q ? fetch_base_hi_inc_q :
+        fetch_base_hi_q;
+  end
+
   assign cmd_mux_ar_valid = fetch_ar_valid_q;
 
   // Room is reserved at issue, so R beats are always taken
@@ -188,25 +202,25 @@ module dv_cmd_fetch
   assign r_fire = mux_cmd_r_valid;
   assign buf_push = r_fire && !job_fetch_flush;
 
-  // Advance the fetch and return pointers; reload from HEAD while flushing
+  // Advance the fetch and return pointers; reload from HEAD while flushing and after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_ptr_q <= '0;
       fetch_rptr_q <= '0;
       fetch_pending_q <= '0;
     end else begin
-      if (fetch_hold) begin
+      if (fetch_issue) begin
+        fetch_ptr_q <= (fetch_ptr_now + RING_IDX_W'(fetch_beats_now)) & ring_mask;
+      end else if (fetch_hold || fetch_hold_q) begin
         fetch_ptr_q <= regs_fetch_head & ring_mask;
-      end else if (fetch_issue) begin
-        fetch_ptr_q <= (fetch_ptr_q + RING_IDX_W'(fetch_beats_q)) & ring_mask;
       end
-      if (fetch_hold) begin
+      if (fetch_hold || fetch_hold_q) begin
         fetch_rptr_q <= regs_fetch_head & ring_mask;
       end else if (r_fire) begin
         fetch_rptr_q <= (fetch_rptr_q + 1'b1) & ring_mask;
       end
       if (fetch_issue || r_fire) begin
-        fetch_pending_q <= fetch_pending_q + (fetch_issue ? FETCH_CNT_W'(fetch_beats_q) : '0) -
+        fetch_pending_q <= fetch_pending_q + (fetch_issue ? FETCH_CNT_W'(fetch_beats_now) : '0) -
             (r_fire ? FETCH_CNT_W'(1) : '0);
       end
     end

@@ -111,6 +111,7 @@ module dv_regs
 
   // Registers
   logic ctrl_enable_q;
+  logic status_stopped_q;
   logic status_halted_q;
   logic [AXI_ADDR_W-1:6] ring_base_q;
   logic [RING_LOG2_W-1:0] ring_log2_q;
@@ -216,10 +217,10 @@ module dv_regs
       REG_ARRAY_STEPS_LO, REG_ARRAY_STEPS_HI: begin
       end
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_HEAD: begin
-        wr_locked = !cmd_regs_stopped;
+        wr_locked = !status_stopped_q;
       end
       REG_RING_LOG2: begin
-        wr_locked = !cmd_regs_stopped;
+        wr_locked = !status_stopped_q;
         wr_bad_value = (wr_log2 == '0);
       end
       default: begin
@@ -229,6 +230,16 @@ module dv_regs
   end
 
   assign wr_ok = wr_known && !wr_locked && !wr_bad_value;
+
+  // Check RWS writes against STOPPED delayed by one cycle. A write fires in the cycle after
+  // its last handshake, so it sees the value that a STATUS read taken at that edge returns.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_stopped_q <= 1'b1;
+    end else begin
+      status_stopped_q <= cmd_regs_stopped;
+    end
+  end
 
   // Merge enabled bytes into a register value
   function automatic logic [31:0] dv_regs_merge(
