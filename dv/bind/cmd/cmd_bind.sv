@@ -86,5 +86,11 @@ bind dv_regs dv_regs_checker u_dv_regs_checker (
     .s_axil_rresp(s_axil_rresp),
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
-    .irq(irq)
+    .irq(irq),
+    .wr_fire(wr_fire),
+    .aw_addr_q(aw_addr_q),
+    .wr_bad_value(wr_bad_value),
+    .rd_fire(rd_fire),
+    .rd_addr(rd_addr),
+    .cmd_regs_stopped(cmd_regs_stopped)
 );

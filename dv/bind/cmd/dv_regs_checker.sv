@@ -15,8 +15,20 @@ module dv_regs_checker
     input logic [           1:0] s_axil_rresp,
     input logic                  s_axil_rvalid,
     input logic                  s_axil_rready,
-    input logic                  irq
+    input logic                  irq,
+    input logic                  wr_fire,
+    input logic [REG_ADDR_W-1:0] aw_addr_q,
+    input logic                  wr_bad_value,
+    input logic                  rd_fire,
+    input logic [REG_ADDR_W-1:0] rd_addr,
+    input logic                  cmd_regs_stopped
 );
+
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [REG_ADDR_W-1:0] REG_RING_BASE_LO = 12'h010;
+  localparam logic [REG_ADDR_W-1:0] REG_RING_BASE_HI = 12'h014;
+  localparam logic [REG_ADDR_W-1:0] REG_RING_LOG2 = 12'h018;
+  localparam logic [REG_ADDR_W-1:0] REG_HEAD = 12'h020;
 
   // Hold responses until taken
   a_b_hold :
@@ -39,6 +51,23 @@ module dv_regs_checker
   a_r_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR});
+
+  // Return STOPPED as it stood in the cycle before the read is taken
+  a_status_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire && (rd_addr == REG_STATUS) |=> s_axil_rdata[0] == $past(
+      cmd_regs_stopped
+  ));
+
+  // Answer an RWS write by that same STOPPED value, sampled at the edge before the write
+  // fires, which is its last handshake unless a B response is still waiting
+  a_rws_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_fire && !wr_bad_value &&
+      (aw_addr_q inside {REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_LOG2, REG_HEAD}) |=>
+      s_axil_bresp == ($past(
+      cmd_regs_stopped, 2
+  ) ? AXI_RESP_OKAY : AXI_RESP_SLVERR));
 
   // Accept nothing and answer nothing in reset; a random start state settles at the first edge
   a_reset_quiet :
