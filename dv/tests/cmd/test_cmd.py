@@ -20,6 +20,10 @@ SPM_C = 0x40000
 FIRST_FETCH_CYCLES = 3
 BEAT_TO_ISSUE_CYCLES = 11
 
+# The specification counts the first fetch at the top's AR port, and the AXI mux holds
+# each AR one cycle in its FIFO on the way there, so this testbench sees it a cycle sooner
+MUX_AR_CYCLES = 1
+
 
 async def start(dut, seed, log2=6, head=0, budget=2000):
     h = Harness(dut, seed, budget)
@@ -842,7 +846,7 @@ async def cmd_latency(dut):
     issue_wait = events["issue"] - events["beat"]
     dut._log.info("first fetch %d cycles after STOPPED falls, VEC issued %d cycles after its R beat",
                   fetch_wait, issue_wait)
-    assert fetch_wait == FIRST_FETCH_CYCLES, f"first fetch after {fetch_wait} cycles"
+    assert fetch_wait == FIRST_FETCH_CYCLES - MUX_AR_CYCLES, f"first fetch after {fetch_wait} cycles"
     assert issue_wait == BEAT_TO_ISSUE_CYCLES, f"issue after {issue_wait} cycles"
 
 
