@@ -400,3 +400,17 @@ regression today.
        address.
      - ``top_transpose_limits``
      - Runs
+   * - 38
+     - A ``HEAD`` or ``RING_BASE`` write that took effect in the last cycle
+       in which a ``STATUS`` read returned ``STOPPED`` = 1 was refused with
+       SLVERR, because the write was checked against the stopped state a
+       cycle later than a read saw it, and the first ring fetch came 4
+       cycles after ``STOPPED`` fell instead of 3.
+     - Medium
+     - Ring register writes are checked against the same registered
+       ``STOPPED`` that a read returns, and the fetcher takes ``HEAD``,
+       ``RING_LOG2`` and ``RING_BASE`` from the registers in the cycle after
+       its hold, so the first fetch comes 3 cycles after ``STOPPED`` falls.
+     - ``top_doorbell_enable_race``, the register checker's
+       ``a_status_stopped`` and ``a_rws_status``
+     - Runs
