@@ -169,11 +169,14 @@ module dv_dma_slots
         index_q[i] <= alloc_index;
         store_q[i] <= alloc_store;
       end
+      // Load the code and address without the age compare, which is too slow for these wide
+      // enables. A slot that loses the compare or is killed never sets err_q, so its fields
+      // are never reported.
       if (!err_q[i]) begin
-        if (ld_err_take && (ld_slot_err.slot == DMA_SLOT_W'(i))) begin
+        if (ld_slot_err.valid && (ld_slot_err.slot == DMA_SLOT_W'(i))) begin
           code_q[i]  <= ld_slot_err.code;
           fault_q[i] <= ld_slot_err.addr;
-        end else if (st_err_take && (st_slot_err.slot == DMA_SLOT_W'(i))) begin
+        end else if (st_slot_err.valid && (st_slot_err.slot == DMA_SLOT_W'(i))) begin
           code_q[i]  <= st_slot_err.code;
           fault_q[i] <= st_slot_err.addr;
         end

@@ -5,7 +5,7 @@ module dv_dma_st
   import dv_dma_pkg::*;
 #(
     parameter int unsigned RD_DEPTH = 12,
-    parameter int unsigned WR_IDS = DMA_WR_IDS
+    parameter int unsigned WR_IDS   = DMA_WR_IDS
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -46,10 +46,10 @@ module dv_dma_st
   // ---------------------------------------------------------------------------
   // AW issue
 
-  logic             [WR_IDS-1:0] id_busy_q;
+  logic             [    WR_IDS-1:0] id_busy_q;
   logic             [      ID_W-1:0] id_free;
   logic                              id_avail;
-  logic             [WR_IDS-1:0] id_release;
+  logic             [    WR_IDS-1:0] id_release;
   logic                              aw_killed;
   logic                              aw_room;
   logic                              st_abort_q;
@@ -155,13 +155,15 @@ module dv_dma_st
   // ---------------------------------------------------------------------------
   // B responses
 
-  logic            b_valid_q;
-  logic [ID_W-1:0] b_id_q;
-  logic [     1:0] b_resp_q;
+  logic                  b_valid_q;
+  logic [      ID_W-1:0] b_id_q;
+  logic [DMA_SLOT_W-1:0] b_slot_q;
+  logic [           1:0] b_resp_q;
 
   assign dma_mux_b_ready = 1'b1;
 
-  // Register each response before its slot lookup, which keeps the port off the error paths
+  // Register each response with its slot, so the slot compares in dv_dma_slots start at a flop.
+  // The ID cannot be reissued before its response is registered, so the lookup matches.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
@@ -173,6 +175,7 @@ module dv_dma_st
   always_ff @(posedge clk) begin
     if (mux_dma_b_valid) begin
       b_id_q   <= mux_dma_b.id[ID_W-1:0];
+      b_slot_q <= id_slot_q[mux_dma_b.id[ID_W-1:0]];
       b_resp_q <= mux_dma_b.resp;
     end
   end
@@ -180,9 +183,9 @@ module dv_dma_st
   assign id_release = b_valid_q ? (WR_IDS'(1) << b_id_q) : '0;
 
   assign st_slot_retire.valid = b_valid_q;
-  assign st_slot_retire.slot = id_slot_q[b_id_q];
+  assign st_slot_retire.slot = b_slot_q;
   assign st_slot_err.valid = b_valid_q && b_resp_q[1];
-  assign st_slot_err.slot = id_slot_q[b_id_q];
+  assign st_slot_err.slot = b_slot_q;
   assign st_slot_err.code = (b_resp_q == AXI_RESP_DECERR) ? ERR_DMA_WR_DECERR : ERR_DMA_WR_SLVERR;
   assign st_slot_err.addr = id_addr_q[b_id_q];
 
