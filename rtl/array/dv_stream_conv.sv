@@ -124,6 +124,8 @@ module dv_stream_conv
 
   lane_pixel_t [      ROWS-1:0] pixel_q;
   lane_pixel_t [      ROWS-1:0] pixel_stripe;
+  logic        [      ROWS-1:0] wrap_q;
+  logic        [      ROWS-1:0] wrap_next;
   lane_pixel_t                  pixel_one;
   lane_pixel_t                  pixel_last_q;
 
@@ -359,7 +361,7 @@ module dv_stream_conv
   always_comb begin
     for (int i = 0; i < ROWS; i++) begin
       pixel_stripe[i] = pixel_q[i];
-      if (pixel_q[i].ox >= wrap_at_q) begin
+      if (wrap_q[i]) begin
         pixel_stripe[i].ox    = pixel_q[i].ox + wrap_dx_q;
         pixel_stripe[i].oy    = pixel_q[i].oy + quotient_q + 16'd1;
         pixel_stripe[i].ix    = pixel_q[i].ix + rs_q - ws1_q - COORD_W'(stride);
@@ -373,6 +375,26 @@ module dv_stream_conv
         pixel_stripe[i].iy    = pixel_q[i].iy + qs_q;
         pixel_stripe[i].addr  = pixel_q[i].addr + stripe_addr_q;
         pixel_stripe[i].scale = pixel_q[i].scale + stripe_scale_q;
+      end
+    end
+  end
+
+  // Decide each lane's next wrap a stripe ahead
+  always_comb begin
+    for (int i = 0; i < ROWS; i++) begin
+      wrap_next[i] = wrap_q[i] ? (16'(pixel_q[i].ox + wrap_dx_q) >= wrap_at_q) :
+          (16'(pixel_q[i].ox + remainder_q) >= wrap_at_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ROWS; i++) begin
+      if ((setup_q == SETUP_FIRST) && (i == 0)) begin
+        wrap_q[i] <= (wrap_at_q == '0);
+      end else if ((setup_q == SETUP_LANES) && (lane_q == LANE_W'(i))) begin
+        wrap_q[i] <= pixel_one.ox >= wrap_at_q;
+      end else if (conv_stripe_step) begin
+        wrap_q[i] <= wrap_next[i];
       end
     end
   end
