@@ -414,3 +414,20 @@ regression today.
      - ``top_doorbell_enable_race``, the register checker's
        ``a_status_stopped`` and ``a_rws_status``
      - Runs
+   * - 39
+     - The full-size synthesis missed 2.5 ns in three places this round:
+       by 100.9 ps from the issue's busy flag (fanout 102) through the tile
+       start into the transpose stages' counters, by 61.3 ps from the
+       store engine's B ID through its slot lookup and the error age
+       compare into the DMA fault fields, and by 37.2 ps in the
+       convolution walker's wrap compare.
+     - Medium
+     - The issue keeps a registered free-slot flag, the store engine
+       registers the B response's slot with its ID, the fault fields load
+       without the age compare, and the walker decides each lane's wrap a
+       stripe ahead. The drain's FP32 adder is kept whole in synthesis, so
+       its eight copies come out alike.
+     - ``make synth`` (+46.7 ps, TNS 0), ``array_transpose_rate``,
+       ``top_transpose_rate``, ``dma_error_take``, ``top_dma_error_take``,
+       ``array_conv_rate``
+     - Runs; ``make synth`` outside CI
