@@ -201,3 +201,6 @@ $(eval $(call top_module_test,top_doorbell_tail_race,doorbell_tail_race,184,0,te
 $(eval $(call top_module_test,top_doorbell_stop_start,doorbell_stop_start,185,0,test_top_register_races))
 $(eval $(call top_module_test,top_doorbell_enable_race,doorbell_enable_race,186,0,test_top_register_races))
 $(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,test_top_register_races))
+
+# Column-axis QUANTs beside a GEMM on the same banks, so that both tile buffers fill
+$(eval $(call top_module_test,top_quant_col_full,quant_col_full,191,1,test_top_quant_col_full))
