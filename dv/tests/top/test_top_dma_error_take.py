@@ -10,8 +10,9 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_DMA_WR_DECERR, ERR_DMA_WR_SLVERR, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
-from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes, wait
+from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.sem_monitor import find_instance
+from tb.timing import JobAreas, clear_error_report, missing_offsets, raise_failures
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 2048
@@ -116,30 +117,10 @@ def rows_store(spm_addr, mem_addr, rows):
     return dma_store(spm_addr, mem_addr, ROW_BYTES, rows=rows, mem_row=ROW_PITCH, spm_row=ROW_BYTES)
 
 
-class Sweep:
+class Sweep(JobAreas):
     def __init__(self, env, model, ring):
-        self.env = env
-        self.model = model
-        self.ring = ring
-        self.rng = env.rng
-        self.job_id = 1
-        self.areas = 0
+        super().__init__(env, model, ring, RECORDS, AREA, AREA_BYTES)
         self.prefill = {}
-
-    def next_job(self):
-        job_id = self.job_id
-        self.job_id += 1
-        return job_id, RECORDS + 64 * job_id
-
-    def area(self):
-        base = AREA + self.areas * AREA_BYTES
-        self.areas += 1
-        return base
-
-    def fill(self, addr, count):
-        data = random_bytes(self.rng, count)
-        self.env.load(self.model, addr, data)
-        return data
 
     def setup_job(self):
         """Load the scratchpad regions that the later descriptors read or must keep."""
@@ -239,22 +220,6 @@ class Sweep:
         return job_id, check
 
 
-async def clear_error_report(env, model, code):
-    """Check the interrupt and the error log of an aborted job, then clear both."""
-    problems = []
-    if not env.irq_seen & 0b10 and not await env.read("IRQ_STATUS") & 0b10:
-        problems.append("no JOB_ERROR interrupt")
-    err = await env.read("ERR_CODE")
-    if not err & ERR_VALID or err & 0xFF != code:
-        problems.append(f"ERR_CODE 0x{err:x}, expected code 0x{code:02x}")
-    await env.write("ERR_CODE", ERR_VALID)
-    await env.write("IRQ_STATUS", IRQ_ALL)
-    model.err_log.valid = False
-    model.irq_status = 0
-    env.irq_seen = 0
-    return problems
-
-
 @cocotb.test()
 async def dma_error_take(dut):
     """Errors of a DMA load and of a DMA store swept across the offer of the next store and load of the job."""
@@ -340,11 +305,10 @@ async def dma_error_take(dut):
                 raise TestFailure("; ".join(failures[:4]))
 
         # Check the sweep hit every cycle around the offer
-        missing = [offset for offset in range(-MIN_SIDE, MIN_SIDE + 1) if offset not in offsets]
+        missing = missing_offsets(offsets, MIN_SIDE)
         log.info("%s errors: %d offsets from %s to %s cycles after the offer of the next descriptor; %.0f s so far",
                  kind, len(set(offsets)), min(offsets, default="?"), max(offsets, default="?"), time.monotonic() - started)
         if missing:
             failures.append(f"{kind} errors missed offsets {missing} from the offer of the next descriptor")
 
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    raise_failures(failures)

@@ -12,7 +12,8 @@ from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FIELD, ERR_FP
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
 from tb.operands import make_operand
-from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, random_bytes, wait
+from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, wait
+from tb.timing import JobAreas, clear_reports, find_all, finish, forget_records, issued, missing_offsets, retired
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 1024
@@ -49,33 +50,6 @@ CLEAR_AFTER = 20
 # Counts of one job of three descriptors with status 0, when its B response is counted after a clear
 COUNTS = {"JOBS_DONE": 1, "DESC_RETIRED": 3}
 MIN_SIDE = 6
-
-# Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
-DONE_FLAGS_W = 4
-DONE_ADDR_W = 64
-DONE_CODE_W = 8
-CMD_INDEX_SHIFT = 32 + 512
-
-
-def find_all(root, name, depth=4):
-    """Every instance of a bound checker name below root."""
-    found = []
-    todo = [(root, 0)]
-    while todo:
-        handle, level = todo.pop()
-        try:
-            found.append(handle[name])
-        except (AttributeError, KeyError, IndexError, TypeError):
-            pass
-        if level == depth:
-            continue
-        for child in handle:
-            kind = type(child).__name__
-            if kind == "HierarchyObject":
-                todo.append((child, level + 1))
-            elif kind == "HierarchyArrayObject":
-                todo.extend((element, level + 1) for element in child)
-    return found
 
 
 @dataclass
@@ -119,14 +93,12 @@ class Probe:
 
             # Note issues, retirements and errors of every queue
             for queue in self.queues:
-                if int(queue.cmd_eng_cmd_valid.value) and int(queue.eng_cmd_cmd_ready.value):
-                    events.issues.append((cycle, int(queue.cmd_eng_cmd.value) >> CMD_INDEX_SHIFT & 0xFFFF))
-                if int(queue.eng_cmd_done_valid.value):
-                    done = int(queue.eng_cmd_done.value)
-                    fault = done >> DONE_FLAGS_W & ((1 << DONE_ADDR_W) - 1)
-                    code = done >> (DONE_FLAGS_W + DONE_ADDR_W) & 0xFF
-                    error = done >> (DONE_FLAGS_W + DONE_ADDR_W + DONE_CODE_W) & 1
-                    index = done >> (DONE_FLAGS_W + DONE_ADDR_W + DONE_CODE_W + 1) & 0xFFFF
+                index = issued(queue)
+                if index is not None:
+                    events.issues.append((cycle, index))
+                done = retired(queue)
+                if done is not None:
+                    index, code, error, fault = done
                     events.retires.append((cycle, index))
                     if error:
                         events.errors.append((cycle, index, code, fault))
@@ -154,31 +126,14 @@ class Probe:
                 last_irq = irq
 
 
-class Rig:
+class Rig(JobAreas):
     """Ring, model and system memory areas shared by the sweeps."""
 
     def __init__(self, env, model, ring):
-        self.env = env
-        self.model = model
-        self.ring = ring
-        self.rng = env.rng
-        self.job_id = 1
-        self.areas = 0
+        super().__init__(env, model, ring, RECORDS, SOURCE, AREA_BYTES)
 
     def next_job(self, bad_record=False):
-        job_id = self.job_id
-        self.job_id += 1
-        return job_id, (BAD_RECORDS if bad_record else RECORDS) + 64 * job_id
-
-    def area(self):
-        base = SOURCE + self.areas * AREA_BYTES
-        self.areas += 1
-        return base
-
-    def fill(self, addr, count):
-        data = random_bytes(self.rng, count)
-        self.env.load(self.model, addr, data)
-        return data
+        return super().next_job(BAD_RECORDS if bad_record else None)
 
     def clean_job(self):
         base = self.area()
@@ -187,6 +142,13 @@ class Rig:
         job_id, record = self.next_job()
         self.ring.add_job(job_id, body, record)
         return job_id
+
+    async def load_vec_source(self, nrng):
+        source = self.area()
+        self.env.load(self.model, source, vec_source(nrng))
+        job_id, record = self.next_job()
+        self.ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
+        await self.env.run(self.ring, self.model)
 
     async def post(self, max_cycles=40_000):
         """Post the new jobs and wait for them, with no comparison."""
@@ -200,13 +162,6 @@ class Rig:
         return results
 
 
-def forget_records(model):
-    """Leave earlier records out of later image checks, since timing can choose among their allowed outcomes."""
-    for result in model.results:
-        if result.record_written:
-            model.mem.undefine(result.record_addr, 64)
-
-
 def record_words(env, addr):
     data = env.mem.read(addr, 64)
     return [int.from_bytes(data[4 * n : 4 * n + 4], "little") for n in range(6)]
@@ -217,14 +172,6 @@ def record_outcome(env, addr):
     return words[1] & 0xFF, words[1] >> 8 & 0xFF, words[2] & 0xFFFF, words[3] | words[4] << 32
 
 
-async def clear_reports(env, model):
-    await env.write("ERR_CODE", ERR_VALID)
-    await env.write("IRQ_STATUS", IRQ_ALL)
-    model.err_log.valid = False
-    model.irq_status = 0
-    env.irq_seen = 0
-
-
 def vec_source(rng):
     """FP32 rows with one NaN in the last row, so that a trapping VEC fails as it ends."""
     values = rng.standard_normal((VEC_ROWS, VEC_COLS)).astype(np.float32)
@@ -233,7 +180,7 @@ def vec_source(rng):
 
 
 def check_offsets(label, offsets, failures, log):
-    missing = [offset for offset in range(-MIN_SIDE, MIN_SIDE + 1) if offset not in offsets]
+    missing = missing_offsets(offsets, MIN_SIDE)
     log.info("%s: offsets %s", label, sorted(set(offsets)))
     if missing:
         failures.append(f"{label}: offsets {missing} not reached")
@@ -356,28 +303,28 @@ async def sweep_dma_against(env, model, rig, probe, rival, rival_codes, label):
     return failures
 
 
-def start_env(dut):
-    return Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+async def start_rig(dut, clean=False):
+    """Start the block, with a clean job run first if asked, and return its environment, model, ring, rig and probe."""
+    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
+    await env.start()
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    rig = Rig(env, model, ring)
+    probe = Probe(env)
+    if clean:
+        rig.clean_job()
+        await env.run(ring, model)
+    return env, model, ring, rig, probe
 
 
 @cocotb.test()
 async def engine_races(dut):
     """A DMA read error swept cycle by cycle across a trapping VEC of the same job."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut)
     nrng = np.random.default_rng(env.seed)
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
     started = time.monotonic()
 
-    # Load the VEC source
-    source = rig.area()
-    env.load(model, source, vec_source(nrng))
-    job_id, record = rig.next_job()
-    ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
-    await env.run(ring, model)
+    await rig.load_vec_source(nrng)
 
     def trap():
         vec = enc.Vec(ops=enc.VEC_RELU, flag_mode=enc.FLAGS_TRAP, rows=VEC_ROWS, cols=VEC_COLS, src_addr=SPM_VEC_SRC, dst_addr=SPM_VEC_DST,
@@ -385,23 +332,16 @@ async def engine_races(dut):
         return vec, 0
 
     failures = await sweep_dma_against(env, model, rig, probe, trap, (ERR_FP_TRAP,), "trapping VEC")
-    env.log.info("engine races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(env.log, "engine races", started, failures)
 
 
 @cocotb.test()
 async def store_races(dut):
     """A DMA read error swept cycle by cycle across the SLVERR of a GEMM result store to system memory."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut)
     if not env.training:
         raise TestFailure("this test needs the training build")
     nrng = np.random.default_rng(env.seed)
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
     started = time.monotonic()
 
     # Load MXINT8 operands once
@@ -570,21 +510,14 @@ async def store_races(dut):
                 env.log.info("three errors, DMA %s cycles from the array and VQ errors (latency %d; times %s): record code 0x%02x index %d",
                              offset, latency, times, seen[1], seen[2])
         check_offsets("DMA error against a store error and a trap in one cycle", offsets, failures, env.log)
-    env.log.info("store races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(env.log, "store races", started, failures)
 
 
 @cocotb.test()
 async def clear_races(dut):
     """W1C writes of IRQ_STATUS and ERR_CODE swept across the B response of a record that gets SLVERR, with irq on its SIGNAL."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
     env.add_error(model, BAD_RECORDS, BAD_RECORDS + 0x10_0000, RESP_SLVERR, on_read=False)
     rig.clean_job()
     await env.run(ring, model)
@@ -709,23 +642,14 @@ async def clear_races(dut):
                          name, where, latency, err, irq)
         check_offsets(f"{name} clear against the record's B response", offsets, failures, log)
 
-    log.info("clear races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(log, "clear races", started, failures)
 
 
 @cocotb.test()
 async def watchdog_races(dut):
     """WATCHDOG swept across a DMA read error and across the last retirement of a clean job."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut, clean=True)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
-    rig.clean_job()
-    await env.run(ring, model)
     started = time.monotonic()
     failures = []
 
@@ -846,23 +770,14 @@ async def watchdog_races(dut):
         failures.append(f"watchdog abort after the record write began, at limits {late} (record AW {record_delay} cycles after dispatch)")
     log.info("watchdog against the end of the job: first OK record at limit %s", next((limit for limit, kind, _ in outcomes if kind == "ok"), None))
 
-    log.info("watchdog races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(log, "watchdog races", started, failures)
 
 
 @cocotb.test()
 async def fetch_races(dut):
     """A ring fetch error in the next job swept across the record write of the running job, then a restart."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut, clean=True)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
-    rig.clean_job()
-    await env.run(ring, model)
     started = time.monotonic()
     failures = []
 
@@ -940,9 +855,7 @@ async def fetch_races(dut):
     log.info("fetch errors against the record: offsets %s", sorted(set(offsets)))
     if missing:
         failures.append(f"fetch error offsets {missing} from the record B response not reached")
-    log.info("fetch races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(log, "fetch races", started, failures)
 
 
 def single_switch(kinds, first, last):
@@ -954,23 +867,13 @@ def single_switch(kinds, first, last):
 @cocotb.test()
 async def retire_races(dut):
     """The last retirement of a DMA store swept across a VEC that traps, and a DMA error swept across an illegal descriptor."""
-    env = start_env(dut)
-    await env.start()
+    env, model, ring, rig, probe = await start_rig(dut)
     log = dut._log
     nrng = np.random.default_rng(env.seed)
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = Probe(env)
     started = time.monotonic()
     failures = []
 
-    # Load the VEC source
-    source = rig.area()
-    env.load(model, source, vec_source(nrng))
-    job_id, record = rig.next_job()
-    ring.add_job(job_id, [dma_load(source, SPM_VEC_SRC, VEC_ROWS * VEC_PITCH)], record)
-    await env.run(ring, model)
+    await rig.load_vec_source(nrng)
 
     async def trap_race(latency):
         base = rig.area()
@@ -1100,6 +1003,4 @@ async def retire_races(dut):
     wrong = [(offset, kind) for offset, kind in outcomes if offset is not None and (kind == "dma") != (offset >= 0)]
     if wrong:
         failures.append(f"records against the illegal descriptor break the order, with the abort delays measured alone: {wrong}")
-    log.info("retire races done in %.0f s", time.monotonic() - started)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    finish(log, "retire races", started, failures)

@@ -13,9 +13,10 @@ from model import gemm as model_gemm
 from model.errors import ERR_OUT_WR_DECERR, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
-from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load
+from tb.env import Env, TestFailure, dma_load
 from tb.operands import make_operand
 from tb.sem_monitor import find_instance
+from tb.timing import JobAreas, clear_error_report, known, raise_failures
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 1024
@@ -83,11 +84,6 @@ class Trace:
     late: list = field(default_factory=list)
 
 
-def known(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
-
-
 class Probe:
     """AW and B handshakes at the ports, and the array's command takes, abort and new stores at its own ports."""
 
@@ -142,24 +138,13 @@ def row_stores(base, pitch, rows, cols, env, panel=1):
     return out
 
 
-class Sweep:
+class Sweep(JobAreas):
     def __init__(self, env, model, ring, rng):
-        self.env = env
-        self.model = model
-        self.ring = ring
-        self.rng = rng
-        self.job_id = 1
-        self.areas = 0
-
-    def next_job(self):
-        job_id = self.job_id
-        self.job_id += 1
-        return job_id, RECORDS + 64 * job_id
+        super().__init__(env, model, ring, RECORDS, AREAS, AREA_BYTES, rng)
 
     def area(self):
         """A fresh 8 KiB of system memory filled with random bytes, so that any stray store shows."""
-        base = AREAS + self.areas * AREA_BYTES
-        self.areas += 1
+        base = super().area()
         self.env.load(self.model, base, self.rng.integers(0, 256, AREA_BYTES, dtype=np.uint8).tobytes())
         return base
 
@@ -322,22 +307,6 @@ def check_failing_job(env, trace, writes, base, stores, blocked, failing, record
         "stored": len(seen),
     }
     return problems, events
-
-
-async def clear_error_report(env, model, code):
-    """Check the interrupt and the error log of an aborted job, then clear both."""
-    problems = []
-    if not env.irq_seen & 0b10 and not await env.read("IRQ_STATUS") & 0b10:
-        problems.append("no JOB_ERROR interrupt")
-    err = await env.read("ERR_CODE")
-    if not err & ERR_VALID or err & 0xFF != code:
-        problems.append(f"ERR_CODE 0x{err:x}, expected code 0x{code:02x}")
-    await env.write("ERR_CODE", ERR_VALID)
-    await env.write("IRQ_STATUS", IRQ_ALL)
-    model.err_log.valid = False
-    model.irq_status = 0
-    env.irq_seen = 0
-    return problems
 
 
 @dataclass
@@ -599,5 +568,4 @@ async def store_error_sweep(dut):
     timing = await hunt.calibrate(name, shape)
     await hunt.window(f"{name}, error around the last row of the seventh", shape, timing, 1, at_store(6, 1), offsets, needed, row=1)
     log.info("%d jobs in %.0f s, %d failed", hunt.jobs, time.monotonic() - started, len(hunt.failures))
-    if hunt.failures:
-        raise TestFailure(f"{len(hunt.failures)} failures: " + "; ".join(hunt.failures[:6]))
+    raise_failures(hunt.failures)

@@ -11,8 +11,9 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
-from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, wait
+from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.sem_monitor import find_instance
+from tb.timing import clear_reports, find_all, forget_records, issued, prefill_body, raise_failures, retired
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 8192
@@ -40,33 +41,10 @@ LATER_BYTES = 0x80
 FIRST_ROWS = 24
 CALIBRATION_LATENCY = 1500
 WINDOW = 6
-CMD_INDEX_SHIFT = 32 + 512
-DONE_CODE_SHIFT = 4 + 64
-DONE_INDEX_SHIFT = DONE_CODE_SHIFT + 8 + 1
 
 # Positions in the failing job
 SUBJECT_AT = 3
 LATER_AT = 4
-
-
-def find_all(root, name, depth=4):
-    found = []
-    todo = [(root, 0)]
-    while todo:
-        handle, level = todo.pop()
-        try:
-            found.append(handle[name])
-        except (AttributeError, KeyError, IndexError, TypeError):
-            pass
-        if level == depth:
-            continue
-        for child in handle:
-            kind = type(child).__name__
-            if kind == "HierarchyObject":
-                todo.append((child, level + 1))
-            elif kind == "HierarchyArrayObject":
-                todo.extend((element, level + 1) for element in child)
-    return found
 
 
 @dataclass
@@ -116,14 +94,14 @@ class VqProbe:
             if events.abort is not None:
                 took = done = 0
             for queue in self.queues:
-                if took and int(queue.cmd_eng_cmd_valid.value) and int(queue.eng_cmd_cmd_ready.value):
-                    index = int(queue.cmd_eng_cmd.value) >> CMD_INDEX_SHIFT & 0xFFFF
+                index = issued(queue) if took else None
+                if index is not None:
                     events.takes.setdefault(index, cycle)
-                if events.abort is None and int(queue.eng_cmd_done_valid.value):
-                    word = int(queue.eng_cmd_done.value)
-                    index = word >> DONE_INDEX_SHIFT & 0xFFFF
-                    if word >> (DONE_INDEX_SHIFT - 1) & 1:
-                        events.errors.append((cycle, index, word >> DONE_CODE_SHIFT & 0xFF))
+                retirement = retired(queue) if events.abort is None else None
+                if retirement is not None:
+                    index, code, error, _ = retirement
+                    if error:
+                        events.errors.append((cycle, index, code))
                     if done:
                         events.dones.setdefault(index, cycle)
 
@@ -131,20 +109,6 @@ class VqProbe:
             handshakes = bin(int(vq.wr_valid.value) & int(vq.wr_ready.value)).count("1")
             if events.abort is None:
                 events.writes.extend([cycle] * handshakes)
-
-
-def forget_records(model):
-    for result in model.results:
-        if result.record_written:
-            model.mem.undefine(result.record_addr, 64)
-
-
-async def clear_reports(env, model):
-    await env.write("ERR_CODE", ERR_VALID)
-    await env.write("IRQ_STATUS", IRQ_ALL)
-    model.err_log.valid = False
-    model.irq_status = 0
-    env.irq_seen = 0
 
 
 def fp32(values):
@@ -232,15 +196,19 @@ def bytes_outside(seen, old, new, defined):
     return int((defined & (seen != old) & (seen != new)).sum())
 
 
-async def abort_sweep_body(dut):
+async def start_sweep(dut):
+    """Start the block and return its environment, random source, model, ring, rig and probe."""
     env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
     await env.start()
-    log = dut._log
     rng = np.random.default_rng(env.seed)
     model = env.new_model()
     ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = VqProbe(env)
+    return env, rng, model, ring, Rig(env, model, ring), VqProbe(env)
+
+
+async def abort_sweep_body(dut):
+    env, rng, model, ring, rig, probe = await start_sweep(dut)
+    log = dut._log
     started = time.monotonic()
 
     # Load the sources, the VEC vectors and old contents of every destination
@@ -253,10 +221,7 @@ async def abort_sweep_body(dut):
         SPM_SUBJECT_DST: rng.integers(0, 256, SUBJECT_BYTES, dtype=np.uint8).tobytes(),
         SPM_LATER_DST: rng.integers(0, 256, LATER_BYTES, dtype=np.uint8).tobytes(),
     }
-    body = []
-    for spm_addr, data in images.items():
-        env.load(model, PREFILL + spm_addr, data)
-        body.append(dma_load(PREFILL + spm_addr, spm_addr, len(data)))
+    body = prefill_body(env, model, images, PREFILL)
     env.load(model, FAIL, bytes(64))
     env.add_error(model, FAIL, FAIL + 64, RESP_SLVERR, on_write=False)
     rig.add(body)
@@ -400,8 +365,7 @@ async def abort_sweep_body(dut):
         log.info("%s: %d jobs swept, %.0f s so far", name, len(latencies), time.monotonic() - started)
 
     log.info("offsets reached per mark: %s", offsets_seen)
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    raise_failures(failures)
 
 
 @cocotb.test()
@@ -486,10 +450,7 @@ async def vq_edges(dut):
     scales = np.frombuffer(images[EDGE_VECTORS], dtype=np.float32).copy()
     scales[39] = 2.0
     images[EDGE_VECTORS] = fp32(scales)
-    body = []
-    for spm_addr, data in images.items():
-        env.load(model, PREFILL + spm_addr, data)
-        body.append(dma_load(PREFILL + spm_addr, spm_addr, len(data)))
+    body = prefill_body(env, model, images, PREFILL)
     rig.add(body)
     await env.run(ring, model)
 
@@ -636,14 +597,8 @@ def trap_subjects(training):
 @cocotb.test()
 async def vq_trap_sweep(dut):
     """A trap on the last element of a VEC or QUANT, swept cycle by cycle against a DMA read error of a later descriptor."""
-    env = Env(dut, config=MemoryConfig(read_latency=10, write_latency=10, in_order=False))
-    await env.start()
+    env, rng, model, ring, rig, probe = await start_sweep(dut)
     log = dut._log
-    rng = np.random.default_rng(env.seed)
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, RING_ENTRIES)
-    rig = Rig(env, model, ring)
-    probe = VqProbe(env)
     started = time.monotonic()
     seed = 0x7AB0000
 
@@ -654,10 +609,7 @@ async def vq_trap_sweep(dut):
         SPM_SUBJECT_DST: rng.integers(0, 256, SUBJECT_BYTES, dtype=np.uint8).tobytes(),
         SPM_LATER_DST: rng.integers(0, 256, LATER_BYTES, dtype=np.uint8).tobytes(),
     }
-    body = []
-    for spm_addr, data in images.items():
-        env.load(model, PREFILL + spm_addr, data)
-        body.append(dma_load(PREFILL + spm_addr, spm_addr, len(data)))
+    body = prefill_body(env, model, images, PREFILL)
     env.load(model, FAIL, bytes(64))
     rig.add(body)
     await env.run(ring, model)
@@ -750,8 +702,7 @@ async def vq_trap_sweep(dut):
             failures.append(f"{name}: DMA error offsets {missing} from the trap not reached")
         log.info("%s: offsets %s, %.0f s so far", name, sorted(offsets), time.monotonic() - started)
 
-    if failures:
-        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    raise_failures(failures)
 
 
 @cocotb.test()
