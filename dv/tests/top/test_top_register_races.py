@@ -269,6 +269,16 @@ async def start(dut, config=None):
     return env, port
 
 
+async def start_ring(dut, config, entries):
+    """Start the block with a model and a programmed, enabled ring of the given entries."""
+    env, port = await start(dut, config)
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, entries)
+    env.driver = await env.program_ring(ring)
+    model.load_ring(ring)
+    return env, port, model, ring
+
+
 async def expect_register(env, name, value, text=""):
     seen = await env.read(name)
     expect(seen == value, f"{name} reads 0x{seen:x}, expected 0x{value:x} {text}")
@@ -514,12 +524,8 @@ def advance(env, model, ring):
 @cocotb.test()
 async def doorbell_steps(dut):
     """TAIL in single steps while jobs run, TAIL wrapping the ring with its upper bits set, HEAD written while stopped."""
-    env, port = await start(dut, MemoryConfig.stalls(0.1, read_latency=30, read_jitter=10, write_latency=10, in_order=False))
+    env, port, model, ring = await start_ring(dut, MemoryConfig.stalls(0.1, read_latency=30, read_jitter=10, write_latency=10, in_order=False), 16)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, 16)
-    env.driver = await env.program_ring(ring)
-    model.load_ring(ring)
 
     # Post three jobs one entry at a time with gaps of 0 to 6 cycles
     for job_id in (1, 2, 3):
@@ -607,12 +613,8 @@ async def doorbell_steps(dut):
 @cocotb.test()
 async def doorbell_tail_race(dut):
     """TAIL written around the cycle the processor fetches the entry before the old TAIL."""
-    env, port = await start(dut, MemoryConfig(read_latency=12, write_latency=6))
+    env, port, model, ring = await start_ring(dut, MemoryConfig(read_latency=12, write_latency=6), 512)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, 512)
-    env.driver = await env.program_ring(ring)
-    model.load_ring(ring)
     delay = None
     landed = {}
     for offset in [None] + list(range(-4, 40)):
@@ -656,12 +658,8 @@ async def doorbell_tail_race(dut):
 @cocotb.test()
 async def doorbell_stop_start(dut):
     """CONTROL stop in the middle of a job, around its record write, and restart; RING_LOG2 and the base changed while stopped."""
-    env, port = await start(dut, MemoryConfig(read_latency=40, write_latency=10))
+    env, port, model, ring = await start_ring(dut, MemoryConfig(read_latency=40, write_latency=10), 256)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, 256)
-    env.driver = await env.program_ring(ring)
-    model.load_ring(ring)
 
     # Stop inside a long job: it finishes, the next one waits
     long_job = small_job(env, model, ring, 1, size=0x1000)
@@ -876,12 +874,8 @@ async def doorbell_enable_race(dut):
 async def doorbell_stop_fetch(dut):
     """CONTROL stop while ring fetches are out under a long read latency, then a restart, swept across the fetch."""
     latency = 150
-    env, port = await start(dut, MemoryConfig(read_latency=latency, write_latency=6))
+    env, port, model, ring = await start_ring(dut, MemoryConfig(read_latency=latency, write_latency=6), 256)
     log = dut._log
-    model = env.new_model()
-    ring = enc.Ring(RING_BASE, 256)
-    env.driver = await env.program_ring(ring)
-    model.load_ring(ring)
     seen = []
     for number, delay in enumerate(list(range(0, 12, 2)) + list(range(latency - 4, latency + 30, 3))):
         ring.retire(ring.tail - ring.head)
