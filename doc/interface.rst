@@ -134,8 +134,9 @@ value and fields of every register.
 =========== ==================== ====== ==========================================
 Offset      Name                 Access Description
 =========== ==================== ====== ==========================================
-0x000       ``ID``               RO     0x44560100
-0x004       ``BUILD``            RO     [0] ``TRAINING``, [15:8] ``ROWS``,
+0x000       ``ID``               RO     0x44560101
+0x004       ``BUILD``            RO     [0] ``TRAINING``, [1] ``SOFTMAX``,
+                                        [15:8] ``ROWS``,
                                         [23:16] ``COLS``, [31:24] ``BANKS``
 0x008       ``CONTROL``          RW     [0] ``ENABLE``
 0x00C       ``STATUS``           RO     [0] ``STOPPED``, [1] ``HALTED``,
@@ -284,7 +285,8 @@ Bits    Field            Meaning
 ======= ================ ==================================================
 [7:0]   ``opcode``       See the table below
 [8]     ``signal_en``    Increment semaphore ``signal_sem`` when the
-                         descriptor retires (DMA, compute, VEC and QUANT only)
+                         descriptor retires (DMA, compute, VEC, QUANT and
+                         SOFTMAX only)
 [11:9]  ``signal_sem``   Semaphore to increment
 [12]    ``irq``          SIGNAL only: set ``IRQ_STATUS.JOB_DONE`` after the
                          completion record is written
@@ -306,9 +308,10 @@ Opcode    Name       Queue   Function
 0x22      DWCONV     array   Depthwise convolution
 0x30      VEC        VQ      FP32 vector operations
 0x31      QUANT      VQ      FP32 to MX quantization
+0x32      SOFTMAX    VQ      Row softmax with online normalization
 ========= ========== ======= =============================================
 
-Format codes, used by GEMM, CONV, DWCONV and QUANT:
+Format codes, used by GEMM, CONV, DWCONV, QUANT and SOFTMAX:
 
 ==== ============ ==== ============
 Code Format       Code Format
@@ -449,17 +452,19 @@ feed output pixel (``oy``, ``ox``) through kernel tap (``ky``, ``kx``). A
 position outside the input is zero, so padding at the bottom and right
 follows from ``out_h`` and ``out_w``. Layouts are in `Array`_.
 
-VEC and QUANT
-~~~~~~~~~~~~~
+VEC, QUANT and SOFTMAX
+~~~~~~~~~~~~~~~~~~~~~~
 
-The VEC and QUANT fields are given here, and their operations, layouts and
-legality rules in `Vector unit and quantizer`_.
+The VEC, QUANT and SOFTMAX fields are given here, and their operations,
+layouts and legality rules in `Vector unit and quantizer`_ and `Softmax`_.
 
 ===== ======= ===================== =======================================
 Word  Bits    Field                 Meaning (VEC)
 ===== ======= ===================== =======================================
 1     [4:0]   ``ops``               [0] scale, [1] bias, [2] residual,
                                     [3] ReLU, [4] GELU
+1     [6:5]   ``rowscale``          Per-row scale: 0 none, 1 ``alpha``,
+                                    2 ``recip`` (3 is illegal)
 1     [10:9]  ``flag_mode``         0 ignore, 1 sticky, 2 trap
 2     [15:0]  ``rows``              Rows
 2     [31:16] ``cols``              Columns (channels)
@@ -471,6 +476,8 @@ Word  Bits    Field                 Meaning (VEC)
 8     [19:0]  ``src_pitch``         Bytes between source rows
 9     [19:0]  ``dst_pitch``         Bytes between destination rows
 10    [19:0]  ``res_pitch``         Bytes between residual rows
+11    [19:0]  ``stats_addr``        Softmax statistics (``rowscale`` 1
+                                    or 2)
 ===== ======= ===================== =======================================
 
 ===== ======= ===================== =======================================
@@ -489,6 +496,30 @@ Word  Bits    Field                 Meaning (QUANT)
 6     [19:0]  ``src_pitch``         Bytes between source rows
 7     [19:0]  ``dst_pitch``         Bytes between element rows
 8     [19:0]  ``scale_pitch``       Bytes between scale rows
+===== ======= ===================== =======================================
+
+===== ======= ===================== =======================================
+Word  Bits    Field                 Meaning (SOFTMAX)
+===== ======= ===================== =======================================
+1     [3:0]   ``fmt``               Result format: 0 to 5 MX element
+                                    format, 7 FP32
+1     [5]     ``round``             0 RNE, 1 stochastic (training)
+1     [9:8]   ``flag_mode``         0 ignore, 1 sticky, 2 trap
+1     [12]    ``init``              Start the statistics afresh
+1     [13]    ``norm``              Multiply the results by ``1 / d``
+1     [14]    ``causal``            Mask scores with ``k0 + c > q0 + r``
+2     [15:0]  ``rows``              Rows of scores
+2     [31:16] ``cols``              Scores per row
+3     [19:0]  ``src_addr``          Scores, FP32
+4     [19:0]  ``dst_addr``          Results (elements for MX)
+5     [19:0]  ``scale_addr``        MX scales
+6     [19:0]  ``src_pitch``         Bytes between score rows
+7     [19:0]  ``dst_pitch``         Bytes between result rows
+8     [19:0]  ``scale_pitch``       Bytes between MX scale rows
+9     [19:0]  ``stats_addr``        Row statistics
+10    [31:0]  ``scale``             FP32 factor of the scores
+11    [15:0]  ``q0``                Sequence position of row 0
+11    [31:16] ``k0``                Sequence position of column 0
 ===== ======= ===================== =======================================
 
 Jobs
@@ -522,7 +553,7 @@ Queues and semaphores
 
 Every other descriptor is checked when it is decoded and then goes to its
 queue. DMA.LD3D and DMA.ST3D go to the DMA queue, GEMM, CONV and DWCONV to
-the array queue, VEC and QUANT to the VQ queue, and a WAIT to the queue it
+the array queue, VEC, QUANT and SOFTMAX to the VQ queue, and a WAIT to the queue it
 names. Each queue holds 8 descriptors and executes them in ring order. The
 dispatcher places descriptors in ring order and stalls when the target
 queue is full.
@@ -552,7 +583,7 @@ signal.
 Retirement and footprints
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A DMA load, GEMM, CONV, DWCONV, VEC or QUANT retires when its last
+A DMA load, GEMM, CONV, DWCONV, VEC, QUANT or SOFTMAX retires when its last
 scratchpad write has been committed to the SRAM. A DMA store, and a GEMM, CONV or
 DWCONV with ``out_kind`` 1, retires when the B responses of all its writes
 have arrived. Descriptors of one queue retire in order.
@@ -571,9 +602,9 @@ between them, the outcome is undefined.
 
 The ranges of each descriptor are these. A DMA descriptor reads its source
 and writes its destination, each from its first byte to its last (see
-`DMA.LD3D and DMA.ST3D`_). The ranges of GEMM, CONV, DWCONV, VEC and QUANT are
-given with their legality rules in `Array`_ and `Vector unit and
-quantizer`_. At most eight descriptors of a queue are in flight at a time, which is enough
+`DMA.LD3D and DMA.ST3D`_). The ranges of GEMM, CONV, DWCONV, VEC, QUANT
+and SOFTMAX are given with their legality rules in `Array`_, `Vector unit
+and quantizer`_ and `Softmax`_. At most eight descriptors of a queue are in flight at a time, which is enough
 for a stream of 4 KiB DMA loads to cover 400 cycles of read latency (see
 `Rates`_).
 
@@ -601,8 +632,8 @@ Word  Bits    Field                 Meaning
                                     [2] underflow, [3] saturate
 ===== ======= ===================== =======================================
 
-The other words are 0. ``flags`` collects the flags of every VEC and QUANT
-of the job with ``flag_mode`` 1 or 2. In an aborted job it holds those of
+The other words are 0. ``flags`` collects the flags of every VEC, QUANT and
+SOFTMAX of the job with ``flag_mode`` 1 or 2. In an aborted job it holds those of
 the descriptors that retired before the abort, which depends on timing, so
 compare it only for status 0. The job's cycle count is in the
 ``JOB_CYCLES`` register rather than the record, so that the memory image
@@ -712,3 +743,4 @@ You can then correct the ring, rewrite ``HEAD`` if you want, and set
 .. include:: array.rst
 .. include:: numerics.rst
 .. include:: vq.rst
+.. include:: softmax.rst

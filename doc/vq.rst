@@ -1,15 +1,15 @@
 Vector unit and quantizer
 -------------------------
 
-The VQ engine runs the VQ queue. It takes one VEC or QUANT descriptor at a
-time from the command processor and works on FP32 tensors in the
+The VQ engine runs the VQ queue. It takes one VEC, QUANT or SOFTMAX
+descriptor at a time from the command processor and works on FP32 tensors in the
 scratchpad, 16 elements per cycle, through four read ports and two write
 ports of its own. While one descriptor's last writes drain, the next
 descriptor's reads can already run, so a chain of small descriptors keeps
 the engine busy. Descriptors retire in order, each once every scratchpad
 write it made has been committed.
 
-Both operations walk a matrix of ``rows`` by ``cols`` FP32 elements.
+VEC and QUANT walk a matrix of ``rows`` by ``cols`` FP32 elements.
 Element (``r``, ``c``) of a tensor with base ``addr`` and pitch ``pitch``
 is the little-endian FP32 word at ``addr + r * pitch + 4 * c``. The engine
 reads and writes whole 32-byte words. Bytes of a word read that hold no
@@ -19,10 +19,12 @@ row are not read at all.
 VEC
 ~~~
 
-VEC applies up to four operations to every element of the source and writes
+VEC applies up to five operations to every element of the source and writes
 the result to the destination. The operations run in this order, each only
-when its bit in ``ops`` is set:
+when its bit in ``ops`` is set or, for the row scale, when ``rowscale`` is
+not 0:
 
+#. row scale: ``y = y * v[r]``
 #. scale: ``y = y * scale[c]``
 #. bias: ``y = y + bias[c]``
 #. residual: ``y = y + res[r][c]``
@@ -31,10 +33,14 @@ when its bit in ``ops`` is set:
 ``y`` starts as ``src[r][c]``, and the destination element ``dst[r][c]``
 receives the final ``y``. ``scale`` and ``bias`` are vectors of ``cols``
 FP32 values at ``scale_addr`` and ``bias_addr`` (one per channel, which is
-one per column). ``res`` is a matrix like the source at ``res_addr`` with
+one per column). ``v`` is a vector of ``rows`` FP32 values, one per row,
+taken from the softmax statistics at ``stats_addr`` (see `Softmax`_): the
+``alpha`` vector at ``stats_addr + 2 * V`` for ``rowscale`` 1 and the
+``recip`` vector at ``stats_addr + 3 * V`` for ``rowscale`` 2, where ``V``
+is ``4 * rows`` rounded up to a multiple of 32 bytes. ``res`` is a matrix like the source at ``res_addr`` with
 pitch ``res_pitch``. Every operation rounds its own result once, to nearest
 with ties to even, so a VEC with scale and bias is not a fused
-multiply-add. When ``ops`` is 0 the source is copied bit for bit and no
+multiply-add. When ``ops`` and ``rowscale`` are 0 the source is copied bit for bit and no
 flag is set.
 
 The engine processes the matrix in stripes of 16 columns, each stripe from
@@ -265,7 +271,7 @@ do not step.
 Flags
 ~~~~~
 
-Both operations raise four sticky flags, which are collected per
+VEC and QUANT raise four sticky flags, which are collected per
 descriptor and reported to the command processor when it retires.
 
 =========== ======================================== ========================
@@ -275,9 +281,10 @@ invalid     An enabled operation has a NaN operand   A block holds a NaN or
             or produces NaN                          an infinity
 overflow    An operation with finite operands        Never
             rounds to an infinity
-underflow   A multiply (scale or the GELU product)   The scale of a block
-            has a nonzero exact result below 2^-126  with a nonzero maximum
-            in magnitude that is not exact in FP32   is clamped at -127
+underflow   A multiply (row scale, scale or the GELU The scale of a block
+            product) has a nonzero exact result      with a nonzero maximum
+            below 2^-126 in magnitude that is not    is clamped at -127
+            exact in FP32
 saturate    Never                                    A finite element is
                                                      clamped to the largest
                                                      finite value
@@ -312,13 +319,14 @@ Error             VEC rule that fails
 ================= ========================================================
 ``ERR_RESERVED``  A reserved field is not 0
 ``ERR_FIELD``     ``rows`` or ``cols`` is 0; ReLU and GELU are both
-                  enabled; ``flag_mode`` is 3; ``rows`` is above 1 and
+                  enabled; ``rowscale`` is 3; ``flag_mode`` is 3; ``rows`` is above 1 and
                   ``dst_pitch`` is below ``4 * cols``; a byte read or
                   written lies at or above the scratchpad size
 ``ERR_ALIGN``     ``src_addr``, ``dst_addr``, ``src_pitch`` or
                   ``dst_pitch`` is not a multiple of 32, or, for an enabled
                   operation, ``scale_addr``, ``bias_addr``, ``res_addr``
-                  or ``res_pitch`` is not
+                  or ``res_pitch`` is not, or ``rowscale`` is 1 or 2 and
+                  ``stats_addr`` is not
 ================= ========================================================
 
 ================= ========================================================
@@ -340,8 +348,9 @@ For QUANT, the element rows and ``nb`` are those of the result: ``rows``
 rows of ``ceil(cols / 32)`` blocks for ``axis`` 0, and ``cols`` rows of
 ``ceil(rows / 32)`` blocks for ``axis`` 1.
 
-The read footprint of a VEC is the union of the source, residual, scale and
-bias ranges of its enabled operations, and its write footprint is the
+The read footprint of a VEC is the union of the source, residual, scale,
+bias and row-scale ranges of its enabled operations (the row-scale range is
+the ``4 * rows`` bytes of its vector), and its write footprint is the
 destination range. The read footprint of a QUANT is the source range, and
 its write footprint is the union of the element and scale ranges. Each
 range runs from the first byte of the first row to the last byte of the
@@ -356,10 +365,14 @@ Rate
 ~~~~
 
 A VEC takes one cycle per row of a 16-column stripe, plus two cycles per
-stripe to read the scale and bias words. A row takes 25 cycles from the
-datapath's input register to its writes: four for the scale multiply, five
-for each add and ten for the activation, which is a polynomial followed by
-a multiply. Every stage takes a new row each cycle. A QUANT with ``axis``
+stripe to read the scale and bias words. With ``rowscale`` the engine reads
+the row factors of each stripe ahead of its rows, on the read ports that the
+source and residual words leave free, so they cost no cycle without a
+residual add. With a residual add every port carries source and residual
+words, and the factors cost one cycle per 32 rows of each stripe, in which
+four factor words are read. A row takes 25 cycles from the datapath's input register to its
+writes (29 with ``rowscale``): four for each multiply, five for each add and
+ten for the activation, which is a polynomial followed by a multiply. Every stage takes a new row each cycle. A QUANT with ``axis``
 0 takes one cycle per 16 elements of the padded rows. The engine keeps 16 reads in
 flight on each read port, so both rates hold while the scratchpad grants
 the engine's ports every cycle and returns read data within about 12

@@ -98,7 +98,8 @@ package dv_pkg;
     OP_CONV   = 8'h21,
     OP_DWCONV = 8'h22,
     OP_VEC    = 8'h30,
-    OP_QUANT  = 8'h31
+    OP_QUANT  = 8'h31,
+    OP_SOFTMAX = 8'h32
   } dv_opcode_e;
 
   // Queues
@@ -314,7 +315,14 @@ package dv_pkg;
     logic scale;
   } dv_vec_ops_t;
 
-  // VEC and QUANT flag modes
+  // VEC row scale from the softmax statistics
+  typedef enum logic [1:0] {
+    ROWSCALE_NONE  = 2'd0,
+    ROWSCALE_ALPHA = 2'd1,
+    ROWSCALE_RECIP = 2'd2
+  } dv_rowscale_e;
+
+  // VEC, QUANT and SOFTMAX flag modes
   typedef enum logic [1:0] {
     FLAGS_IGNORE = 2'd0,
     FLAGS_STICKY = 2'd1,
@@ -323,7 +331,9 @@ package dv_pkg;
 
   // VEC
   typedef struct packed {
-    logic [159:0]   reserved;
+    logic [127:0]   reserved;
+    logic [11:0]    reserved_stats;
+    logic [SPM_ADDR_W-1:0] stats_addr;
     logic [11:0]    reserved_res_pitch;
     logic [SPM_ADDR_W-1:0] res_pitch;
     logic [11:0]    reserved_dst_pitch;
@@ -344,7 +354,8 @@ package dv_pkg;
     logic [15:0]    rows;
     logic [20:0]    reserved_mode;
     dv_flag_mode_e  flag_mode;
-    logic [3:0]     reserved_ops;
+    logic [1:0]     reserved_ops;
+    dv_rowscale_e   rowscale;
     dv_vec_ops_t    ops;
     dv_desc_hdr_t   hdr;
   } dv_desc_vec_t;
@@ -386,6 +397,41 @@ package dv_pkg;
     dv_fmt_e        fmt;
     dv_desc_hdr_t   hdr;
   } dv_desc_quant_t;
+
+  // SOFTMAX
+  typedef struct packed {
+    logic [127:0]   reserved;
+    logic [15:0]    k0;
+    logic [15:0]    q0;
+    logic [31:0]    scale;
+    logic [11:0]    reserved_stats;
+    logic [SPM_ADDR_W-1:0] stats_addr;
+    logic [11:0]    reserved_scale_pitch;
+    logic [SPM_ADDR_W-1:0] scale_pitch;
+    logic [11:0]    reserved_dst_pitch;
+    logic [SPM_ADDR_W-1:0] dst_pitch;
+    logic [11:0]    reserved_src_pitch;
+    logic [SPM_ADDR_W-1:0] src_pitch;
+    logic [11:0]    reserved_scale;
+    logic [SPM_ADDR_W-1:0] scale_addr;
+    logic [11:0]    reserved_dst;
+    logic [SPM_ADDR_W-1:0] dst_addr;
+    logic [11:0]    reserved_src;
+    logic [SPM_ADDR_W-1:0] src_addr;
+    logic [15:0]    cols;
+    logic [15:0]    rows;
+    logic [16:0]    reserved_mode;
+    logic           causal;
+    logic           norm;
+    logic           init;
+    logic [1:0]     reserved_flags;
+    dv_flag_mode_e  flag_mode;
+    logic [1:0]     reserved_round;
+    dv_round_e      round;
+    logic           reserved_fmt;
+    dv_fmt_e        fmt;
+    dv_desc_hdr_t   hdr;
+  } dv_desc_softmax_t;
 
   typedef logic [DESC_W-1:0] dv_desc_t;
 

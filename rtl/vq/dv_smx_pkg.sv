@@ -1,0 +1,72 @@
+// Softmax stage definitions
+
+package dv_smx_pkg;
+
+  // Datapath sizes
+  localparam int unsigned SMX_LANES = 16;
+  localparam int unsigned Y_W = 48;
+  localparam int unsigned Y_FRAC = 24;
+  localparam int unsigned M_W = 25;
+  localparam int unsigned POW_W = 24;
+  localparam int unsigned POW_EXP_W = 10;
+  localparam int unsigned SUM_W = 45;
+  localparam int unsigned PARTIALS = 4;
+
+  // Largest fixed-point score magnitude, 2^47 - 1 units of 2^-24
+  localparam logic [Y_W-2:0] Y_MAX = '1;
+
+  // log2(e) in units of 2^-31
+  localparam logic [31:0] LOG2E = 32'hB8AA_3B29;
+
+  // Score and maximum classes
+  typedef enum logic [1:0] {
+    SMX_FINITE  = 2'd0,
+    SMX_NEG_INF = 2'd1,
+    SMX_POS_INF = 2'd2,
+    SMX_NAN     = 2'd3
+  } dv_smx_class_e;
+
+  // Fixed-point score y in units of 2^-24
+  typedef struct packed {
+    dv_smx_class_e         cls;
+    logic signed [Y_W-1:0] y;
+  } dv_smx_score_t;
+
+  // Running maximum: an integer in the log2 domain, or a special class
+  typedef struct packed {
+    dv_smx_class_e         cls;
+    logic signed [M_W-1:0] value;
+  } dv_smx_max_t;
+
+  // Statistics pair (M, d)
+  typedef struct packed {
+    dv_smx_max_t m;
+    logic [31:0] d;
+  } dv_smx_pair_t;
+
+  // Scale constant c = scale * log2(e): sig * 2^exp, sig with its top bit set
+  typedef struct packed {
+    logic                  zero;
+    logic                  sign;
+    logic [31:0]           sig;
+    logic signed [9:0]     exp;
+  } dv_smx_const_t;
+
+  // Power of two P * 2^(n - 23); zero when the power is 0
+  typedef struct packed {
+    logic                          zero;
+    logic [POW_W-1:0]              sig;
+    logic signed [POW_EXP_W-1:0]   exp;
+  } dv_smx_pow_t;
+
+  // Row statistics that the output pass and the writes need
+  typedef struct packed {
+    dv_smx_max_t m;
+    logic [31:0] m_fp;
+    logic [31:0] d;
+    logic [31:0] alpha;
+    logic [31:0] recip;
+    logic        invalid;
+  } dv_smx_row_t;
+
+endpackage
