@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, fields
 
+import numpy as np
+
 DESC_BYTES = 64
 DESC_BITS = 512
 
@@ -16,6 +18,7 @@ OP_CONV = 0x21
 OP_DWCONV = 0x22
 OP_VEC = 0x30
 OP_QUANT = 0x31
+OP_SOFTMAX = 0x32
 
 OPCODE_NAMES = {
     OP_JOB: "JOB",
@@ -28,6 +31,7 @@ OPCODE_NAMES = {
     OP_DWCONV: "DWCONV",
     OP_VEC: "VEC",
     OP_QUANT: "QUANT",
+    OP_SOFTMAX: "SOFTMAX",
 }
 
 # Queues of dv_queue_e
@@ -53,6 +57,11 @@ VEC_BIAS = 1 << 1
 VEC_RESIDUAL = 1 << 2
 VEC_RELU = 1 << 3
 VEC_GELU = 1 << 4
+
+# VEC row scale of dv_rowscale_e
+ROWSCALE_NONE = 0
+ROWSCALE_ALPHA = 1
+ROWSCALE_RECIP = 2
 
 # Common header of dv_desc_hdr_t, declaration order (most significant first)
 HEADER_LAYOUT = (
@@ -176,7 +185,9 @@ BODY_LAYOUTS = {
         ("fmt_a", 4),
     ),
     "vec": (
-        ("reserved", 160),
+        ("reserved", 128),
+        ("reserved_stats", 12),
+        ("stats_addr", 20),
         ("reserved_res_pitch", 12),
         ("res_pitch", 20),
         ("reserved_dst_pitch", 12),
@@ -197,7 +208,8 @@ BODY_LAYOUTS = {
         ("rows", 16),
         ("reserved_mode", 21),
         ("flag_mode", 2),
-        ("reserved_ops", 4),
+        ("reserved_ops", 2),
+        ("rowscale", 2),
         ("ops", 5),
     ),
     "quant": (
@@ -223,6 +235,38 @@ BODY_LAYOUTS = {
         ("axis", 1),
         ("fmt", 4),
     ),
+    "softmax": (
+        ("reserved", 128),
+        ("k0", 16),
+        ("q0", 16),
+        ("scale", 32),
+        ("reserved_stats", 12),
+        ("stats_addr", 20),
+        ("reserved_scale_pitch", 12),
+        ("scale_pitch", 20),
+        ("reserved_dst_pitch", 12),
+        ("dst_pitch", 20),
+        ("reserved_src_pitch", 12),
+        ("src_pitch", 20),
+        ("reserved_scale", 12),
+        ("scale_addr", 20),
+        ("reserved_dst", 12),
+        ("dst_addr", 20),
+        ("reserved_src", 12),
+        ("src_addr", 20),
+        ("cols", 16),
+        ("rows", 16),
+        ("reserved_mode", 17),
+        ("causal", 1),
+        ("norm", 1),
+        ("init", 1),
+        ("reserved_flags", 2),
+        ("flag_mode", 2),
+        ("reserved_round", 2),
+        ("round", 1),
+        ("reserved_fmt", 1),
+        ("fmt", 4),
+    ),
 }
 
 # Struct name in dv_pkg for each body layout
@@ -235,6 +279,7 @@ PACKAGE_STRUCTS = {
     "conv": "dv_desc_conv_t",
     "vec": "dv_desc_vec_t",
     "quant": "dv_desc_quant_t",
+    "softmax": "dv_desc_softmax_t",
 }
 
 
@@ -313,6 +358,7 @@ Conv = _make_class("Conv", "conv", OP_CONV)
 DwConv = _make_class("DwConv", "conv", OP_DWCONV)
 Vec = _make_class("Vec", "vec", OP_VEC)
 Quant = _make_class("Quant", "quant", OP_QUANT)
+Softmax = _make_class("Softmax", "softmax", OP_SOFTMAX)
 
 DESCRIPTOR_CLASSES = {
     OP_JOB: Job,
@@ -325,6 +371,7 @@ DESCRIPTOR_CLASSES = {
     OP_DWCONV: DwConv,
     OP_VEC: Vec,
     OP_QUANT: Quant,
+    OP_SOFTMAX: Softmax,
 }
 
 
@@ -367,6 +414,35 @@ def raw(data):
         data = data.to_bytes(DESC_BYTES, "little")
     data = bytes(data)
     return RawDescriptor(data=data, opcode=data[0])
+
+
+def fp32_bits(value):
+    """Bit pattern of an FP32 value, for the scale field of SOFTMAX."""
+    return int(np.float32(value).view(np.uint32))
+
+
+def stats_vector_bytes(rows):
+    """Bytes from one softmax statistics vector to the next (V)."""
+    return -(-4 * rows // 32) * 32
+
+
+def softmax_descriptor(rows, cols, src_addr, dst_addr, stats_addr, scale=1.0, fmt=7, **fields):
+    """SOFTMAX with FP32 rows packed at both ends unless pitches are given.
+
+    scale is a number; the other fields go to the descriptor as they are.
+    """
+    fields.setdefault("src_pitch", 32 * -(-4 * cols // 32))
+    if fmt == 7:
+        fields.setdefault("dst_pitch", 32 * -(-4 * cols // 32))
+    return Softmax(rows=rows, cols=cols, src_addr=src_addr, dst_addr=dst_addr, stats_addr=stats_addr, scale=fp32_bits(scale), fmt=fmt, **fields)
+
+
+def rowscale_descriptor(rowscale, rows, cols, src_addr, dst_addr, stats_addr, **fields):
+    """VEC that scales each row by alpha (ROWSCALE_ALPHA) or recip (ROWSCALE_RECIP) of the statistics at stats_addr."""
+    pitch = 32 * -(-4 * cols // 32)
+    fields.setdefault("src_pitch", pitch)
+    fields.setdefault("dst_pitch", pitch)
+    return Vec(rowscale=rowscale, rows=rows, cols=cols, src_addr=src_addr, dst_addr=dst_addr, stats_addr=stats_addr, **fields)
 
 
 def signal_fields(sem):

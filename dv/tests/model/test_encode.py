@@ -19,6 +19,7 @@ TYPE_WIDTHS = {
     "dv_round_e": 1,
     "dv_axis_e": 1,
     "dv_vec_ops_t": 5,
+    "dv_rowscale_e": 2,
     "logic": 1,
 }
 

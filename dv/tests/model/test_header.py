@@ -12,7 +12,7 @@ from test_encode import PACKAGE, package_structs
 HEADER = Path(__file__).resolve().parents[3] / "include" / "dv_npu_regs.h"
 
 # Header name of each descriptor kind; SIGNAL has the header only
-KINDS = {"job": "JOB", "wait": "WAIT", "dma": "DMA", "gemm": "GEMM", "conv": "CONV", "vec": "VEC", "quant": "QUANT"}
+KINDS = {"job": "JOB", "wait": "WAIT", "dma": "DMA", "gemm": "GEMM", "conv": "CONV", "vec": "VEC", "quant": "QUANT", "softmax": "SOFTMAX"}
 
 
 def field_macros(kind, layout):
