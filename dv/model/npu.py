@@ -48,6 +48,7 @@ OP_QUEUES = {
     enc.OP_DWCONV: enc.QUEUE_ARRAY,
     enc.OP_VEC: enc.QUEUE_VQ,
     enc.OP_QUANT: enc.QUEUE_VQ,
+    enc.OP_SOFTMAX: enc.QUEUE_VQ,
 }
 
 
@@ -70,6 +71,10 @@ def _handler(opcode):
         from . import quant
 
         return quant
+    if opcode == enc.OP_SOFTMAX:
+        from . import softmax
+
+        return softmax
     raise KeyError(opcode)
 
 

@@ -48,19 +48,25 @@ def lfsr_sequence(start, count):
     return out
 
 
+def row_random_words(seed, index, rows, padded_cols):
+    """R for every element of rows blocked along the row, padding included."""
+    words = np.zeros((rows, padded_cols), dtype=np.uint64)
+    for lane in range(LANES):
+        columns = np.arange(lane, padded_cols, LANES)
+        values = lfsr_sequence(lfsr_seed(seed, index, lane), rows * columns.size)
+        words[:, columns] = values.reshape(rows, columns.size)
+    return words
+
+
 def random_words(desc, seed, index, padded_rows, padded_cols):
     """R for every element of the padded source, shape (padded_rows, padded_cols)."""
+    if desc.axis == 0:
+        return row_random_words(seed, index, padded_rows, padded_cols)
     words = np.zeros((padded_rows, padded_cols), dtype=np.uint64)
     for lane in range(LANES):
-        start = lfsr_seed(seed, index, lane)
-        if desc.axis == 0:
-            columns = np.arange(lane, padded_cols, LANES)
-            values = lfsr_sequence(start, padded_rows * columns.size)
-            words[:, columns] = values.reshape(padded_rows, columns.size)
-        else:
-            columns = np.arange(lane, desc.cols, LANES)
-            values = lfsr_sequence(start, padded_rows * columns.size)
-            words[:, columns] = values.reshape(columns.size, padded_rows).T
+        columns = np.arange(lane, desc.cols, LANES)
+        values = lfsr_sequence(lfsr_seed(seed, index, lane), padded_rows * columns.size)
+        words[:, columns] = values.reshape(columns.size, padded_rows).T
     return words
 
 
