@@ -1,4 +1,4 @@
-"""VEC: per-channel scale, bias, residual, ReLU and GELU in FP32"""
+"""VEC: row scale, per-channel scale, bias, residual, ReLU and GELU in FP32"""
 
 import numpy as np
 
@@ -23,6 +23,11 @@ OP_BIAS = 1 << 1
 OP_RESIDUAL = 1 << 2
 OP_RELU = 1 << 3
 OP_GELU = 1 << 4
+
+ROWSCALE_NONE = 0
+ROWSCALE_ALPHA = 1
+ROWSCALE_RECIP = 2
+ROWSCALE_ILLEGAL = 3
 
 FP32_MIN_NORMAL = 2.0**-126
 
@@ -156,6 +161,15 @@ def _rows_intervals(addr, pitch, rows, nbytes):
     return [(addr + r * pitch, addr + r * pitch + nbytes) for r in range(rows)]
 
 
+def rowscale_range(desc):
+    """The 4 * rows bytes of the alpha or recip vector, or None without a row scale."""
+    if desc.rowscale not in (ROWSCALE_ALPHA, ROWSCALE_RECIP):
+        return None
+    vector = -(-4 * desc.rows // 32) * 32
+    start = desc.stats_addr + (desc.rowscale + 1) * vector
+    return start, start + 4 * desc.rows
+
+
 def check(desc, ctx):
     ops = _enabled(desc)
     reserved = ["reserved", "reserved_dst_pitch", "reserved_src_pitch", "reserved_dst", "reserved_src", "reserved_mode", "reserved_ops"]
@@ -165,6 +179,8 @@ def check(desc, ctx):
         reserved.append("reserved_scale")
     if ops & OP_BIAS:
         reserved.append("reserved_bias")
+    if desc.rowscale:
+        reserved.append("reserved_stats")
     if any(getattr(desc, name) for name in reserved):
         raise DescriptorError(ERR_RESERVED, "reserved field")
 
@@ -172,6 +188,8 @@ def check(desc, ctx):
         raise DescriptorError(ERR_FIELD, "empty matrix")
     if ops & OP_RELU and ops & OP_GELU:
         raise DescriptorError(ERR_FIELD, "ReLU and GELU both enabled")
+    if desc.rowscale == ROWSCALE_ILLEGAL:
+        raise DescriptorError(ERR_FIELD, "rowscale 3")
     if desc.flag_mode == 3:
         raise DescriptorError(ERR_FIELD, "flag_mode 3")
     if desc.rows > 1 and desc.dst_pitch < 4 * desc.cols:
@@ -187,6 +205,8 @@ def check(desc, ctx):
         aligned.append(desc.bias_addr)
     if ops & OP_RESIDUAL:
         aligned += [desc.res_addr, desc.res_pitch]
+    if desc.rowscale:
+        aligned.append(desc.stats_addr)
     if any(value % 32 for value in aligned):
         raise DescriptorError(ERR_ALIGN, "address or pitch not a multiple of 32")
 
@@ -201,6 +221,8 @@ def footprint(desc, ctx):
         reads.append((desc.scale_addr, desc.scale_addr + row_bytes))
     if ops & OP_BIAS:
         reads.append((desc.bias_addr, desc.bias_addr + row_bytes))
+    if rowscale_range(desc):
+        reads.append(rowscale_range(desc))
     writes = _rows_intervals(desc.dst_addr, desc.dst_pitch, desc.rows, row_bytes)
     return Footprint(spm_read=reads, spm_write=writes)
 
@@ -232,6 +254,8 @@ def undefined_result(desc):
         reads.append((desc.scale_addr, desc.scale_addr + row_bytes))
     if ops & OP_BIAS:
         reads.append((desc.bias_addr, desc.bias_addr + row_bytes))
+    if rowscale_range(desc):
+        reads.append(rowscale_range(desc))
     destination = bounding(desc.dst_addr, desc.dst_pitch, desc.rows, row_bytes)
     return any(overlapping(destination, other) for other in reads)
 
@@ -254,12 +278,19 @@ def write_matrix(spm, addr, pitch, values, defined):
         spm.write(addr + r * pitch, values[r].astype(np.float32).tobytes(), byte_mask)
 
 
-def compute(ops, src, scale=None, bias=None, res=None):
-    """Apply the enabled operations to an FP32 matrix; returns (result, flags)."""
+def compute(ops, src, scale=None, bias=None, res=None, rowscale=None):
+    """Apply the enabled operations to an FP32 matrix; returns (result, flags).
+
+    rowscale is the vector of row factors, or None without a row scale.
+    """
     y = np.asarray(src, dtype=np.float32)
     flags = np.zeros(y.shape, dtype=np.int64)
-    if ops == 0:
+    if ops == 0 and rowscale is None:
         return y.copy(), 0
+    if rowscale is not None:
+        factors = np.asarray(rowscale, dtype=np.float32).reshape(-1, 1)
+        y, step = fp32_mul(y, np.broadcast_to(factors, y.shape))
+        flags |= step
     if ops & OP_SCALE:
         y, step = fp32_mul(y, np.broadcast_to(scale, y.shape))
         flags |= step
@@ -291,7 +322,13 @@ def execute(desc, ctx):
     if ops & OP_RESIDUAL:
         res, res_defined = read_matrix(ctx.spm, desc.res_addr, desc.res_pitch, desc.rows, desc.cols)
         defined &= res_defined
-    result, flags = compute(ops, src, scale, bias, res)
+    factors = None
+    if rowscale_range(desc):
+        start, _ = rowscale_range(desc)
+        factors, factors_defined = read_matrix(ctx.spm, start, 0, 1, desc.rows)
+        factors = factors[0]
+        defined &= factors_defined[0][:, None]
+    result, flags = compute(ops, src, scale, bias, res, factors)
     if undefined_result(desc):
         defined[:] = False
     write_matrix(ctx.spm, desc.dst_addr, desc.dst_pitch, result, defined)
