@@ -1,0 +1,66 @@
+# SOFTMAX and VEC row scale tests of dv_npu_top
+
+SOFTMAX_BINDS := dv/bind/common/common_bind.f dv/bind/spm/spm_bind.f dv/bind/dma/dma_bind.f \
+  dv/bind/pe/pe_bind.f dv/bind/array/array_bind.f dv/bind/vq/vq_bind.f dv/bind/cmd/cmd_bind.f
+
+# Start the SRAM macros from random values and every other flop from X, as the top tests do
+SOFTMAX_RANDOM_INIT := dv_ram_sp
+ifeq ($(SIM),verilator)
+SOFTMAX_RANDOM_INIT :=
+endif
+
+SOFTMAX_REDUCED := ROWS=4 COLS=2 BANKS=4 BANK_WORDS=256
+SOFTMAX_REDUCED_ENV := NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=4 NPU_BANK_WORDS=256
+
+# The rate tables need 256 rows of 256 FP32 scores in the scratchpad, so the
+# rate test keeps the 4x2 array and the shipped 32 banks, at 512 words each
+SOFTMAX_RATE_SIZE := ROWS=4 COLS=2 BANKS=32 BANK_WORDS=512
+SOFTMAX_RATE_SIZE_ENV := NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=32 NPU_BANK_WORDS=512
+
+# Register one test: $1 test name, $2 cocotb test, $3 seed, $4 TRAINING, $5 module, $6 sizes, $7 sizes for the testbench
+define softmax_test
+TESTS += $1
+$1_KIND := cocotb
+$1_TOP := dv_npu_top
+$1_FILES := rtl/top/top.f $(SOFTMAX_BINDS)
+$1_MODULE := $5
+$1_DIR := dv/tests/softmax
+$1_TESTCASE := \.$2$$$$
+$1_PARAMS := TRAINING=$4 $6
+$1_ENV := NPU_TRAINING=$4 $7
+$1_SEED := $3
+$1_RANDOM_INIT := $(SOFTMAX_RANDOM_INIT)
+endef
+
+define softmax_reduced_test
+$(call softmax_test,$1,$2,$3,$4,test_softmax,$(SOFTMAX_REDUCED),$(SOFTMAX_REDUCED_ENV))
+endef
+
+# Rows of 1 to 4,096 scores against float64
+$(eval $(call softmax_reduced_test,softmax_rows_short,single_rows_short,401,0))
+$(eval $(call softmax_reduced_test,softmax_rows_long,single_rows_long,402,0))
+
+# Tiled attention against float64 attention on the dequantized operands
+$(eval $(call softmax_reduced_test,softmax_attention_open,attention_open,403,0))
+$(eval $(call softmax_reduced_test,softmax_attention_masked,attention_masked,404,0))
+
+# Special values, flags, traps, MX results, legality, chains under memory timings, stochastic rounding
+$(eval $(call softmax_reduced_test,softmax_specials,specials,405,0))
+$(eval $(call softmax_reduced_test,softmax_rejects,rejects,406,0))
+$(eval $(call softmax_reduced_test,softmax_chain_timing,chain_timing,407,0))
+$(eval $(call softmax_reduced_test,softmax_stochastic,stochastic,408,1))
+
+# Rates of SOFTMAX and of the VEC row scale
+$(eval $(call softmax_test,softmax_rate,rate,409,0,test_softmax_rate,$(SOFTMAX_RATE_SIZE),$(SOFTMAX_RATE_SIZE_ENV)))
+softmax_rate_TIMEOUT := 600
+
+# The same rings on the model alone, with every float64 check
+TESTS += softmax_model_rows softmax_model
+softmax_model_rows_KIND := pytest
+softmax_model_rows_FILES := dv/tests/softmax/test_softmax_model.py
+softmax_model_rows_DIR := dv/tests/softmax
+softmax_model_rows_ENV := PYTEST_ADDOPTS='-k single_rows'
+softmax_model_KIND := pytest
+softmax_model_FILES := dv/tests/softmax/test_softmax_model.py
+softmax_model_DIR := dv/tests/softmax
+softmax_model_ENV := PYTEST_ADDOPTS='-k "not single_rows"'
