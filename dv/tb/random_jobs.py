@@ -33,7 +33,10 @@ class Features:
 
     transpose adds transposed BF16 GEMM operands and conv_out_mem CONV and
     DWCONV results stored to system memory, both training-build features.
-    errors is the share of jobs that get a fault.
+    errors is the share of jobs that get a fault. softmax adds a SOFTMAX
+    task, with or without a VEC row scale behind it, to jobs that have two
+    semaphores left. Its draws come from a generator of their own, so the
+    other tasks of each job stay as they are without it.
     """
 
     training: bool = False
@@ -41,6 +44,7 @@ class Features:
     conv_out_mem: bool = False
     errors: float = 0.3
     watchdog: bool = True
+    softmax: bool = False
 
 
 class Allocator:
@@ -91,6 +95,7 @@ class JobGenerator:
         self.spm_bytes = env.spm_bytes
         self.jobs = 0
         self.errors_planned = []
+        self.softmax_rng = np.random.default_rng([int(getattr(env, "seed", 0)) & 0xFFFFFFFF, source_base >> 20, 0x50F7])
 
     # Helpers
 
@@ -455,13 +460,122 @@ class JobGenerator:
         task.label = f"QUANT {fm.FORMAT_NAMES[fmt]} {rows}x{cols} axis {axis} round {round_mode}"
         return task
 
+    def softmax_scores(self, rows, cols, flag_mode):
+        spread = float(self.pick([0.5, 4.0, 40.0]))
+        scores = (self.rng.standard_normal((rows, cols)) * spread).astype(np.float32)
+        if self.coin(0.2):
+            scores.reshape(-1)[self.randint(0, rows * cols - 1)] = -np.inf
+        if flag_mode != enc.FLAGS_TRAP and self.coin(0.15):
+            scores.reshape(-1)[self.randint(0, rows * cols - 1)] = self.pick([np.nan, np.inf])
+        return scores
+
+    def softmax_task(self, sems):
+        """One or two SOFTMAX on one statistics range, a VEC row scale behind them or one on loaded statistics, and stores."""
+        task = Task("softmax")
+        training = self.features.training
+        loads_sem, done_sem = sems[0], sems[1]
+        rows, cols = self.randint(1, 12), self.randint(1, 80)
+        vector = words(4 * rows)
+        stats_image = self.garbage(4 * vector)
+        kind = self.pick(["single", "chain", "loaded", "rowscale"])
+        if kind in ("loaded", "rowscale"):
+            values = np.concatenate([self.rng.integers(-20, 20, (2, rows)).astype(np.float32),
+                                     self.rng.uniform(0.5, 8.0, (2, rows)).astype(np.float32)])
+            values = values[[0, 2, 1, 3]]
+            if self.coin(0.3):
+                values[self.randint(0, 3), self.randint(0, rows - 1)] = self.pick([np.nan, np.inf, -np.inf, 0.0, 1e-40])
+            for k in range(4):
+                stats_image[k * vector : k * vector + 4 * rows] = values[k].astype("<f4").tobytes()
+        stats = self.put(task, stats_image, sem=loads_sem)
+        descs = []
+        labels = []
+        if kind != "rowscale":
+            for number in range(2 if kind == "chain" else 1):
+                fmt = self.pick([7, 7] + list(QUANT_FORMATS))
+                flag_mode = self.pick([enc.FLAGS_IGNORE, enc.FLAGS_STICKY, enc.FLAGS_STICKY, enc.FLAGS_TRAP])
+                scores = self.softmax_scores(rows, cols, flag_mode)
+                src_pitch = words(4 * cols) + 32 * self.randint(0, 1)
+                src = self.put(task, self.fp32_table(scores, src_pitch), sem=loads_sem)
+                init = int(kind == "single" or (kind == "chain" and number == 0))
+                round_mode = int(training and fmt != 7 and self.coin(0.4))
+                causal = int(self.coin(0.3))
+                q0, k0 = self.randint(0, 40), self.randint(0, 40)
+                scale_addr = scale_pitch = 0
+                if fmt == 7:
+                    if self.coin(0.3):
+                        dst, dst_pitch = src, src_pitch
+                    else:
+                        dst_pitch = words(4 * cols) + 32 * self.randint(0, 1)
+                        dst = self.take((rows - 1) * dst_pitch + 4 * cols)
+                    row_bytes = 4 * cols
+                else:
+                    nb = ceil_div(cols, 32)
+                    row_bytes = nb * model_gemm.block_bytes(fmt)
+                    dst_pitch = words(row_bytes) + 32 * self.randint(0, 1)
+                    dst = self.take(rows * dst_pitch)
+                    scale_pitch = nb + self.randint(0, 3)
+                    scale_addr = self.take(rows * scale_pitch, 1)
+                scale = float(self.pick([1.0, 0.125, 0.3, -0.5]))
+                descs.append(enc.Softmax(
+                    fmt=fmt, round=round_mode, flag_mode=flag_mode, init=init, norm=int(self.coin(0.5)), causal=causal, rows=rows, cols=cols,
+                    src_addr=src, dst_addr=dst, scale_addr=scale_addr, src_pitch=src_pitch, dst_pitch=dst_pitch, scale_pitch=scale_pitch,
+                    stats_addr=stats, scale=int(np.array(scale, dtype=np.float32).view(np.uint32)), q0=q0 if causal else 0,
+                    k0=k0 if causal else 0, **enc.signal_fields(done_sem),
+                ))
+                labels.append(f"{fm.FORMAT_NAMES[fmt]}{' init' if init else ''}{' causal' if causal else ''}")
+                self.stores_after.append((dst, row_bytes, rows, dst_pitch))
+                if fmt != 7:
+                    self.stores_after.append((scale_addr, ceil_div(cols, 32), rows, scale_pitch))
+        if kind == "rowscale" or self.coin(0.6):
+            vec_cols = self.randint(1, 40)
+            pitch = words(4 * vec_cols) + 32 * self.randint(0, 1)
+            values = (self.rng.standard_normal((rows, vec_cols)) * 3).astype(np.float32)
+            src = self.put(task, self.fp32_table(values, pitch), sem=loads_sem)
+            res = self.put(task, self.fp32_table((self.rng.standard_normal((rows, vec_cols)) * 3).astype(np.float32), pitch), sem=loads_sem)
+            ops = self.pick([0, 0, enc.VEC_RESIDUAL, enc.VEC_RELU, enc.VEC_RESIDUAL | enc.VEC_GELU])
+            dst = src if self.coin(0.3) else self.take(rows * pitch)
+            rowscale = self.pick([1, 2])
+            descs.append(enc.Vec(ops=ops, rowscale=rowscale, flag_mode=self.pick([enc.FLAGS_IGNORE, enc.FLAGS_STICKY]), rows=rows, cols=vec_cols,
+                                 src_addr=src, dst_addr=dst, res_addr=res, src_pitch=pitch, dst_pitch=pitch, res_pitch=pitch, stats_addr=stats,
+                                 **enc.signal_fields(done_sem)))
+            labels.append(f"VEC rowscale {('alpha', 'recip')[rowscale - 1]} ops 0x{ops:02x}")
+            self.stores_after.append((dst, 4 * vec_cols, rows, pitch))
+        self.stores_after.append((stats, 4 * vector, 1, 0))
+        task.descs.append(wait(enc.QUEUE_VQ, loads_sem, len(task.loads)))
+        task.descs += descs
+        task.descs.append(wait(enc.QUEUE_DMA, done_sem, len(descs)))
+        for addr, nbytes, count, pitch in self.stores_after:
+            self.store(task, addr, nbytes, rows=count, spm_row=pitch)
+        task.label = f"SOFTMAX task {kind} {rows}x{cols}: " + ", ".join(labels)
+        return task
+
+    def add_softmax(self, body, notes, sems):
+        """Draw a softmax task from its own generator and merge it into a finished body, keeping its order."""
+        if len(sems) < 2:
+            return
+        saved = self.rng
+        self.rng = self.softmax_rng
+        self.stores_after = []
+        try:
+            task = self.softmax_task(sems[:2])
+        except MemoryError:
+            task = None
+        finally:
+            self.rng = saved
+        if task is None:
+            return
+        places = np.sort(self.softmax_rng.integers(0, len(body) + 1, len(task.descs)))
+        for offset, (place, desc) in enumerate(zip(places, task.descs)):
+            body.insert(int(place) + offset, desc)
+        notes.append(task.label)
+
     # Faults
 
     def illegal(self):
         """One descriptor that the decoder rejects, and its label."""
         kind = self.randint(0, 3)
         if kind == 0:
-            return enc.raw(bytes([self.pick([0x00, 0x04, 0x12, 0x23, 0x32, 0x7F])]) + bytes(63)), "unknown opcode"
+            return enc.raw(bytes([self.pick([0x00, 0x04, 0x12, 0x23, 0x33, 0x7F])]) + bytes(63)), "unknown opcode"
         if kind == 1:
             return enc.Vec(ops=enc.VEC_RELU, rows=0, cols=4, src_addr=0, dst_addr=0x100), "VEC with rows 0"
         if kind == 2:
@@ -520,6 +634,8 @@ class JobGenerator:
             body.insert(self.randint(0, len(body)), wait(self.randint(0, 2), self.randint(0, 7), 0))
             notes.append("WAIT of count 0")
         self.place_fault(fault, tasks, body, notes, record_addr, spare)
+        if self.features.softmax:
+            self.add_softmax(body, notes, sems)
         return body, notes, fault == "watchdog"
 
     def place_fault(self, fault, tasks, body, notes, record_addr, spare=None):

@@ -23,6 +23,7 @@ OP_QUEUES = {
     enc.OP_DWCONV: enc.QUEUE_ARRAY,
     enc.OP_VEC: enc.QUEUE_VQ,
     enc.OP_QUANT: enc.QUEUE_VQ,
+    enc.OP_SOFTMAX: enc.QUEUE_VQ,
 }
 
 
