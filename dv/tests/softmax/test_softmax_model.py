@@ -5,7 +5,9 @@ import time
 import numpy as np
 import pytest
 
+from model import encode as enc
 from model.npu import Npu
+from tb.random_jobs import Features, JobGenerator
 
 import smx_cases
 from smx_jobs import Host, run_on_model
@@ -96,3 +98,63 @@ def test_checks_catch_faults():
     assert not job.check(host.read)
     corrupt(host, job.o_mem + 4 * 5 + 3, 0x01)
     assert job.check(host.read), "a corrupted O passes the attention bound"
+
+
+def test_rate_ring():
+    """The rate test's ring runs on the model with status OK."""
+    from test_softmax_rate import rate_job
+
+    host = Host.for_model(Npu(spm_bytes=512 * 1024, rows=4, cols=2))
+    scenario, labels = rate_job(host, np.random.default_rng(9))
+    run_scenario(scenario, f"rate ring of {len(labels)} VQ descriptors")
+
+
+class GeneratorHost:
+    """What the random job generator needs of the environment, on the model alone."""
+
+    def __init__(self, training, seed):
+        self.rows, self.cols, self.spm_bytes, self.training, self.seed = 4, 2, REDUCED_SPM, int(training), seed
+
+    def load(self, model, addr, data):
+        model.mem.write(addr, bytes(data))
+
+    def add_error(self, model, lo, hi, resp, on_read=True, on_write=True):
+        model.mem.add_error(lo, hi, resp, on_read, on_write)
+
+
+def random_bodies(seed, training, softmax, rounds=2, jobs=8):
+    """Job bodies as test_top_random draws them, with the model's results of each round."""
+    rng = np.random.default_rng(seed)
+    host = GeneratorHost(training, seed)
+    bodies, results = [], []
+    for number in range(rounds):
+        model = Npu(training=training, spm_bytes=REDUCED_SPM, strict=False, rows=4, cols=2)
+        model.watchdog = 10_000
+        generator = JobGenerator(host, model, rng, Features(training=training, softmax=softmax), 0x8000_0000 + number * 0x1000_0000,
+                                 0x9000_0000 + number * 0x1000_0000)
+        ring = enc.Ring(0x0010_0000, 1024)
+        for job_id in range(1, jobs + 1):
+            body, _, _ = generator.job(job_id, 0x2_0000 + 64 * job_id)
+            ring.add_job(job_id, body, 0x2_0000 + 64 * job_id, seed=int(rng.integers(0, 1 << 32)), irq=int(rng.random() < 0.5))
+            bodies.append([desc.pack() for desc in body])
+        model.load_ring(ring)
+        results += model.run()
+    return bodies, results
+
+
+def is_subsequence(short, long):
+    rest = iter(long)
+    return all(any(item == other for other in rest) for item in short)
+
+
+@pytest.mark.parametrize("seed,training", [(201, False), (202, False), (211, True), (212, True)])
+def test_random_softmax_tasks(seed, training):
+    """SOFTMAX tasks only add descriptors to the random jobs, and the model runs every job."""
+    plain, _ = random_bodies(seed, training, False)
+    added, results = random_bodies(seed, training, True)
+    assert all(is_subsequence(old, new) for old, new in zip(plain, added)), "a softmax task changed the other descriptors of a job"
+    extra = sum(len(new) - len(old) for old, new in zip(plain, added))
+    with_softmax = sum(any(desc[0] == enc.OP_SOFTMAX for desc in new) for new in added)
+    print(f"seed {seed}: {with_softmax} of {len(added)} jobs hold a SOFTMAX, {extra} descriptors added, "
+          f"{sum(result.status == 0 for result in results)} jobs OK on the model")
+    assert with_softmax, "no job drew a SOFTMAX"
