@@ -72,7 +72,8 @@ of 32 ends in a partial block: the positions past ``cols`` are +0, so they
 do not change the block's scale, and their elements are written as zero.
 ``round`` 1 selects stochastic rounding for the conversion in the training
 build, with the LFSRs loaded and stepped as for a QUANT with ``axis`` 0 and
-``round`` 1. ``round`` is ignored with ``fmt`` 7.
+``round`` 1. With ``fmt`` 7 the training build ignores ``round``, and the
+inference build still refuses ``round`` 1 (see `Legality`_).
 
 Attention
 ~~~~~~~~~
@@ -120,7 +121,8 @@ product is exact before this one rounding.
 
 Each score falls into one of four classes: finite (with its ``Y``), -Inf
 (a -Inf score, a masked score, or a column at or past ``cols``), +Inf and
-NaN.
+NaN. An infinite score is classed by its own sign, whatever the
+sign of ``scale``.
 
 Powers of two
 ^^^^^^^^^^^^^
@@ -167,7 +169,8 @@ commutative:
    sign. ``tb`` is formed in the same way.
 
 (-Inf, +0) is therefore the identity: merging it never evaluates a power of
--Inf minus -Inf, and it leaves the other pair unchanged.
+-Inf minus -Inf, and it leaves the other pair unchanged (except that a
+``d`` of -0, which only old statistics can hold, becomes +0).
 
 Each row keeps four partial pairs, all (-Inf, +0) at its start. Chunk ``k``
 merges into partial ``k mod 4``, as ``partial + chunk``. At the end of the
@@ -200,9 +203,9 @@ whose ``M'`` is -Inf writes +0. Otherwise the result for a score of class
 ``T = Y - M' * 2^24``:
 
 * without ``norm``, ``RNE(P * 2^(n - 23))``,
-* with ``norm``, ``RNE(P * R * 2^(n - 23 + e - 23))``, where ``recip = R *
-  2^(e - 23)`` with its 24-bit significand ``R``. The product is rounded
-  once.
+* with ``norm``, ``RNE(P * R * 2^(n - 23 + e - 23))`` with the sign of
+  ``recip``, where ``|recip| = R * 2^(e - 23)`` with its 24-bit significand
+  ``R``. The product is rounded once, and a ``recip`` of -0 gives -0.
 
 MX output then converts these FP32 values (see `Results`_).
 
@@ -243,8 +246,17 @@ final result:
 * ``recip`` and the final product: one RNE each, 2^-24 each.
 
 The sum is below 2^-17.6 for rows of up to 4,096 scores, inside the
-2^-16 limit. Below 2^-126 the final RNE adds at most half of 2^-149 to an
-error that is itself far below it.
+2^-16 limit. The model measures 2^-20.3 at worst over rows of 1 to 4,096
+scores (``make model-report``).
+
+The absolute limit below 2^-126 is not met just under 2^-126. The relative
+error of ``d'``, ``recip`` and the final rounding together (about 2^-21 at
+best with three FP32 roundings, and up to the 2^-17.6 above) is an absolute
+error of more than 2^-149 for results above about 2^-130. The model measures
+up to 1.85 x 2^-149 there. Any arithmetic that keeps ``d'`` and ``recip`` in
+FP32 misses this limit, so it is listed as a known issue
+(``model_softmax_subnormal``). Results below about 2^-130, and every power
+of two without ``norm`` below 2^-126 but the rounded ones, stay within it.
 
 For a tiled attention job the error of ``O`` against float64 attention on
 the dequantized ``Q``, ``K`` and ``V`` comes mostly from the MXFP8 ``P``.
@@ -294,7 +306,10 @@ Error             SOFTMAX rule that fails
 ================= ========================================================
 
 ``q0`` and ``k0`` are not checked when ``causal`` is 0, nor are
-``scale_addr`` and ``scale_pitch`` with ``fmt`` 7.
+``scale_addr`` and ``scale_pitch`` with ``fmt`` 7. The reserved bits of
+their words are checked as always. The scratchpad size and the overlaps are
+checked on the whole statistics range, ``stats_addr`` to ``stats_addr + 4 *
+V - 1``.
 
 The read footprint of a SOFTMAX runs from the lowest to the highest byte of
 the source range and the statistics range, and its write footprint from
