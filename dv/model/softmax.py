@@ -380,7 +380,8 @@ def compute(scores, scale_bits, init=True, norm=False, causal=False, q0=0, k0=0,
     if norm:
         recip_bits = fm.fp32_to_bits(recip).astype(np.int64)
         recip_field = (recip_bits >> 23) & 0xFF
-        recip_significand = np.where(recip_field > 0, (recip_bits & 0x7FFFFF) | (1 << 23), 0)
+        # A NaN recip only comes with a NaN row, which is overwritten below
+        recip_significand = np.where((recip_field > 0) & (recip_field < 0xFF), (recip_bits & 0x7FFFFF) | (1 << 23), 0)
         recip_exponent = np.maximum(recip_field, 1) - 127
         exponent = n - 23 + recip_exponent[:, None] - 23
         magnitude = np.ldexp((significand * recip_significand[:, None]).astype(np.float64), np.maximum(exponent, -400))
