@@ -13,3 +13,10 @@ MODEL_OUT := $(BUILD)/model
 model-report:
 	@mkdir -p $(MODEL_OUT)
 	@PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/tests/model/report.py | tee $(MODEL_OUT)/report.txt
+
+# SOFTMAX results below the normal range against the absolute limit
+TESTS += model_softmax_subnormal
+model_softmax_subnormal_KIND := pytest
+model_softmax_subnormal_FILES := dv/tests/model/known_softmax_subnormal.py
+model_softmax_subnormal_DIR := dv/tests/model
+model_softmax_subnormal_TIMEOUT := 300
