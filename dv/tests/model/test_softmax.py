@@ -627,3 +627,22 @@ def test_rowscale_read_footprint():
 def test_rowscale_on_undefined_factors_is_undefined():
     npu, _, _, _ = rowscale_job(1)
     assert not npu.spm.defined[0x4000 : 0x4000 + 5 * 96].any()
+
+
+def test_fully_masked_rows_end_with_zero_output():
+    npu = Npu()
+    npu.spm.write(0x0, np.random.default_rng(2).standard_normal((4, 64)).astype(np.float32).tobytes())
+    npu.spm.write(0x6000, np.zeros((4, 16), np.float32).tobytes())
+    body = [
+        enc.softmax_descriptor(4, 64, 0x0, 0x4000, 0x8000, fmt=2, dst_pitch=64, scale_addr=0xC000, scale_pitch=2, src_pitch=256, causal=1, q0=10, k0=14, init=1),
+        enc.rowscale_descriptor(enc.ROWSCALE_RECIP, 4, 16, 0x6000, 0x6000, 0x8000, flag_mode=1),
+    ]
+    ring = enc.Ring(0x10_0000, 16)
+    ring.add_job(1, body, record_addr=0x20_0000)
+    npu.load_ring(ring)
+    (result,) = npu.run()
+    assert result.status == er.STATUS_OK and result.flags == 0
+    assert not any(npu.spm.read(0x4000, 4 * 64)) and not any(npu.spm.read(0xC000, 8))
+    stats = np.frombuffer(npu.spm.read(0x8000, 4 * 32), np.float32).reshape(4, 8)[:, :4]
+    assert np.isneginf(stats[0]).all() and bits(stats[1]) == [0] * 4 and (stats[2] == 1.0).all() and bits(stats[3]) == [0] * 4
+    assert bits(np.frombuffer(npu.spm.read(0x6000, 4 * 64), np.float32)) == [0] * 64
