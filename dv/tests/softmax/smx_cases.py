@@ -158,10 +158,17 @@ def special_scores(rng):
 
 
 def old_statistics():
-    """Old M and d of eight rows: non-integer, huge, infinite and NaN maxima, and a NaN normalizer."""
-    m = np.array([3.5, -2.25, 1e30, -1e30, -np.inf, np.inf, np.nan, 0.0], dtype=np.float32)
-    d = np.array([1.5, 0.75, 1.0, 2.0, 0.0, 1.0, 1.0, np.nan], dtype=np.float32)
+    """Old M and d: non-integer, huge, infinite and NaN maxima, NaN, -0 and huge negative normalizers."""
+    m = np.array([3.5, -2.25, 1e30, -1e30, -np.inf, np.inf, np.nan, 0.0, 2.0, 40.0, -np.inf], dtype=np.float32)
+    d = np.array([1.5, 0.75, 1.0, 2.0, 0.0, 1.0, 1.0, np.nan, -0.0, -3e38, -0.0], dtype=np.float32)
     return m, d
+
+
+def old_statistics_scores(rng):
+    """Scores for the rows of old_statistics(), the last row all -Inf."""
+    scores = rng.normal(0, 3, (11, 20)).astype(np.float32)
+    scores[10] = -np.inf
+    return scores
 
 
 def specials(host, rng):
@@ -173,6 +180,7 @@ def specials(host, rng):
     scores = special_scores(rng)
     builder.softmax("special scores, norm", scores, 0.5)
     builder.softmax("special scores, no norm", scores, 0.5, norm=0)
+    builder.softmax("special scores, negative scale", scores, -0.5)
     scenario.add_builder("special scores, sticky", builder, flags=FLAG_INVALID)
     builder = scenario.builder()
     builder.softmax("special scores, flags ignored", scores, 0.5, flag_mode=enc.FLAGS_IGNORE)
@@ -207,8 +215,8 @@ def specials(host, rng):
     # Old statistics with special values, without init
     builder = scenario.builder()
     old = old_statistics()
-    builder.softmax("special old statistics, norm", rng.normal(0, 3, (8, 20)).astype(np.float32), 1.0, init=0, old=old)
-    builder.softmax("special old statistics, no norm", rng.normal(0, 3, (8, 20)).astype(np.float32), 1.0, init=0, norm=0, old=old)
+    builder.softmax("special old statistics, norm", old_statistics_scores(rng), 1.0, init=0, old=old)
+    builder.softmax("special old statistics, no norm", old_statistics_scores(rng), 1.0, init=0, norm=0, old=old)
     scenario.add_builder("special old statistics", builder, flags=FLAG_INVALID)
 
     # MX results in every element format, with norm and without, partial last blocks

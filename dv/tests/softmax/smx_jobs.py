@@ -316,7 +316,8 @@ class SoftmaxRun:
             with np.errstate(over="ignore", under="ignore"):
                 expected[row] = np.where(np.isfinite(y[row]), np.exp2(y[row] - m_new), 0.0)
             if self.norm:
-                expected[row] = expected[row] / d_ref if recip else 0.0
+                # A recip flushed to zero gives zeros of its sign
+                expected[row] = expected[row] / d_ref if recip & 0x7FFFFFFF else (-0.0 if recip else 0.0)
             self.rows_checked += 1
 
         # Check the results against float64
@@ -351,10 +352,11 @@ class SoftmaxRun:
             row, col = tiny[int(np.argmax(errors))]
             failures.append(f"{self.label}: {len(tiny)} results below 2^-126 outside the 2^-149 limit, largest error {errors.max():.1f} x 2^-149 "
                             f"at ({row}, {col}), {seen[row, col]!r} against {expected[row, col]!r}")
-        zeros = scope[:, None] & (expected == 0) & (bits != 0)
+        zero_bits = np.where(np.signbit(expected), 0x80000000, 0)
+        zeros = scope[:, None] & (expected == 0) & (bits != zero_bits)
         if zeros.any():
             row, col = np.argwhere(zeros)[0]
-            failures.append(f"{self.label}: a -Inf or masked score at ({row}, {col}) gives 0x{bits[row, col]:08x}, not +0")
+            failures.append(f"{self.label}: ({row}, {col}) gives 0x{bits[row, col]:08x}, expected the zero 0x{zero_bits[row, col]:08x}")
         big = scope[:, None] & (np.abs(expected) >= NORMAL_MIN)
         if big.any():
             relative = np.abs(seen - expected)[big] / np.abs(expected[big])
