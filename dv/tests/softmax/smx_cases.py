@@ -336,17 +336,20 @@ class ChainJob:
         loads = [dataclasses.replace(load, signal_sem=5) for load in loads]
         out_pitch = words(4 * 6)
         out = b.spm.take(12 * out_pitch)
-        spare = b.spm.take(1024)
-        src = b.mem.take(2048, 64) + 7
-        b.host.load(src, bytes(b.garbage(1024)))
-        traffic = [dma_load(src, spare, 1024), dma_store(spare, b.dest.take(1088, 64) + 3, 1024)]
+        # Move bytes through the scratchpad while the chain runs, ahead of the DMA queue's first WAIT
+        traffic = []
+        for _ in range(2):
+            spare = b.spm.take(768)
+            src = b.mem.take(1024, 64) + int(rng.integers(0, 64))
+            b.host.load(src, bytes(b.garbage(768)))
+            traffic += [dma_load(src, spare, 768), dma_store(spare, b.dest.take(832, 64) + int(rng.integers(0, 64)), 768)]
         work = [wait(enc.QUEUE_ARRAY, 5, len(loads)),
                 enc.Gemm(fmt_a=FMT_E4M3, fmt_b=FMT_E4M3, m=12, n=6, k=96, a_addr=a_addr, a_scale_addr=a_scales, b_addr=w_addr,
                          b_scale_addr=w_scales, out_addr=out, a_pitch=a.pitch, b_pitch=w.pitch, out_pitch=out_pitch,
                          a_scale_pitch=a.scale_pitch, b_scale_pitch=w.scale_pitch, panel=1, **enc.signal_fields(6))]
-        stores = traffic + [wait(enc.QUEUE_DMA, 6, 1), dma_store(out, b.dest.take(12 * out_pitch + 64, 64), 4 * 6, rows=12,
-                                                                    spm_row=out_pitch, mem_row=out_pitch)]
-        return loads, work, stores
+        stores = [wait(enc.QUEUE_DMA, 6, 1), dma_store(out, b.dest.take(12 * out_pitch + 64, 64), 4 * 6, rows=12, spm_row=out_pitch,
+                                                       mem_row=out_pitch)]
+        return loads + traffic, work, stores
 
     def check(self, read):
         """Both SOFTMAXes against float64 and every VEC against FP32 products of the statistics read back."""
