@@ -115,6 +115,25 @@ def single_rows(host, rng, part):
     return scenario
 
 
+def subnormal_band(host, rng):
+    """Rows whose results fall just below 2^-126, all held to the absolute limit of 2^-149."""
+    scenario = Scenario(host, rng)
+    tables = []
+    for length in (17, 100, 255, 1000):
+        rows = []
+        for _ in range(3):
+            row = -rng.uniform(87.4, 90.1, length)
+            row[int(rng.integers(0, length))] = 0.0
+            rows.append(row)
+        rows.append(np.linspace(-95.0, 0.0, length))
+        tables.append((f"{length} scores below 2^-126", np.array(rows, dtype=np.float32), 1.0, length > 255))
+    builder = scenario.builder()
+    for name, scores, scale, in_place in tables:
+        builder.softmax(name, scores, scale, in_place=in_place, band_checked=True)
+    scenario.add_builder("results below 2^-126", builder)
+    return scenario
+
+
 # Attention
 
 

@@ -22,6 +22,8 @@ LOG2E = 1.0 / math.log(2.0)
 REL_LIMIT = 2.0**-16
 ABS_LIMIT = 2.0**-149
 NORMAL_MIN = 2.0**-126
+# The Accuracy section gives results from about 2^-130 to 2^-126 as missing the absolute limit
+KNOWN_BAND = 2.0**-130
 CANONICAL_NAN = 0x7FC00000
 FP32 = 7
 MX_BLOCK = 32
@@ -216,6 +218,9 @@ class SoftmaxRun:
     rows_checked: int = 0
     outputs_checked: int = 0
     largest_error: float = 0.0
+    band_checked: bool = False
+    band_results: int = 0
+    band_misses: int = 0
 
     @property
     def rows(self):
@@ -346,12 +351,18 @@ class SoftmaxRun:
                             f"{expected[row, col]!r}")
 
         # Report results below 2^-126 apart, with their error in units of 2^-149
-        tiny = np.argwhere(scope[:, None] & ~good & small)
+        tiny = scope[:, None] & ~good & small
+        band = tiny & (np.abs(expected) >= KNOWN_BAND)
+        if not self.band_checked:
+            self.band_misses += int(band.sum())
+            tiny &= ~band
+        tiny = np.argwhere(tiny)
         if tiny.size:
             errors = np.abs(seen - expected)[tuple(tiny.T)] / ABS_LIMIT
             row, col = tiny[int(np.argmax(errors))]
             failures.append(f"{self.label}: {len(tiny)} results below 2^-126 outside the 2^-149 limit, largest error {errors.max():.1f} x 2^-149 "
                             f"at ({row}, {col}), {seen[row, col]!r} against {expected[row, col]!r}")
+        self.band_results += int((scope[:, None] & small & (np.abs(expected) >= KNOWN_BAND)).sum())
         zero_bits = np.where(np.signbit(expected), 0x80000000, 0)
         zeros = scope[:, None] & (expected == 0) & (bits != zero_bits)
         if zeros.any():
@@ -518,13 +529,13 @@ class JobBuilder:
         return image
 
     def softmax(self, label, scores, scale, fmt=FP32, init=1, norm=1, causal=0, q0=0, k0=0, round_mode=0, flag_mode=enc.FLAGS_STICKY,
-                in_place=False, old=None, src_pad=0, dst_pad=0, scale_pad=0, signal=True):
+                in_place=False, old=None, src_pad=0, dst_pad=0, scale_pad=0, signal=True, band_checked=False):
         """Load a score table (and old statistics), add one SOFTMAX and the stores of its results; returns its SoftmaxRun."""
         scores = np.asarray(scores, dtype=np.float32)
         rows, cols = scores.shape
         src_pitch = words(4 * cols) + 32 * src_pad
         src = self.put(self.table(scores, src_pitch))
-        run = SoftmaxRun(label, scores, float(np.float32(scale)), fmt, init, norm, causal, q0, k0, round_mode)
+        run = SoftmaxRun(label, scores, float(np.float32(scale)), fmt, init, norm, causal, q0, k0, round_mode, band_checked=band_checked)
         vector = stats_vector_bytes(rows)
         stats_image = self.garbage(4 * vector)
         if old is not None:

@@ -39,6 +39,7 @@ endef
 # Rows of 1 to 4,096 scores against float64
 $(eval $(call softmax_reduced_test,softmax_rows_short,single_rows_short,401,0))
 $(eval $(call softmax_reduced_test,softmax_rows_long,single_rows_long,402,0))
+$(eval $(call softmax_reduced_test,softmax_rows_subnormal,rows_subnormal,410,0))
 
 # Tiled attention against float64 attention on the dequantized operands
 $(eval $(call softmax_reduced_test,softmax_attention_open,attention_open,403,0))
@@ -55,12 +56,12 @@ $(eval $(call softmax_test,softmax_rate,rate,409,0,test_softmax_rate,$(SOFTMAX_R
 softmax_rate_TIMEOUT := 600
 
 # The same rings on the model alone, with every float64 check
-TESTS += softmax_model_rows softmax_model
-softmax_model_rows_KIND := pytest
-softmax_model_rows_FILES := dv/tests/softmax/test_softmax_model.py
-softmax_model_rows_DIR := dv/tests/softmax
-softmax_model_rows_ENV := PYTEST_ADDOPTS='-k single_rows'
+TESTS += softmax_model_subnormal softmax_model
+softmax_model_subnormal_KIND := pytest
+softmax_model_subnormal_FILES := dv/tests/softmax/test_softmax_model.py
+softmax_model_subnormal_DIR := dv/tests/softmax
+softmax_model_subnormal_ENV := PYTEST_ADDOPTS='-k subnormal_band'
 softmax_model_KIND := pytest
 softmax_model_FILES := dv/tests/softmax/test_softmax_model.py
 softmax_model_DIR := dv/tests/softmax
-softmax_model_ENV := PYTEST_ADDOPTS='-k "not single_rows"'
+softmax_model_ENV := PYTEST_ADDOPTS='-k "not subnormal_band"'

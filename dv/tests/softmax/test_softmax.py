@@ -60,6 +60,8 @@ def report_rows(log, scenario):
     runs = [check.__self__ for expectation in scenario.expectations for check in expectation.checks]
     log.info("%d SOFTMAX descriptors, %d rows, %d outputs within the limit, largest relative error %.2e", len(runs),
              sum(run.rows_checked for run in runs), sum(run.outputs_checked for run in runs), max(run.largest_error for run in runs))
+    log.info("%d of %d results from 2^-130 to 2^-126 miss 2^-149, the known issue of the Accuracy section that softmax_rows_subnormal checks",
+             sum(run.band_misses for run in runs), sum(run.band_results for run in runs))
 
 
 @cocotb.test()
@@ -78,6 +80,13 @@ async def single_rows_long(dut):
     scenario = smx_cases.single_rows(host, rng, "long")
     await run_and_judge(env, scenario, "rows of 1,000 to 4,096 scores")
     report_rows(env.log, scenario)
+
+
+@cocotb.test()
+async def rows_subnormal(dut):
+    """Rows whose results fall from 2^-130 to 2^-126, held to the absolute limit of 2^-149 there too."""
+    env, model, host, rng = await start(dut, "rows")
+    await run_and_judge(env, smx_cases.subnormal_band(host, rng), "results below 2^-126")
 
 
 async def attention(dut, part):

@@ -28,13 +28,24 @@ def run_scenario(scenario, label):
     return results
 
 
+def report_runs(scenario):
+    runs = [check.__self__ for expectation in scenario.expectations for check in expectation.checks]
+    print(f"{sum(run.outputs_checked for run in runs)} outputs within the limit, largest relative error "
+          f"{max(run.largest_error for run in runs):.2e}; {sum(run.band_misses for run in runs)} of "
+          f"{sum(run.band_results for run in runs)} results from 2^-130 to 2^-126 miss 2^-149 (the known issue)")
+
+
 @pytest.mark.parametrize("part", ["short", "long"])
 def test_single_rows(part):
     scenario = smx_cases.single_rows(model_host(), np.random.default_rng(11 if part == "short" else 12), part)
     run_scenario(scenario, f"single rows, {part}")
-    runs = [check.__self__ for expectation in scenario.expectations for check in expectation.checks]
-    print(f"{sum(run.outputs_checked for run in runs)} outputs within the limit, largest relative error "
-          f"{max(run.largest_error for run in runs):.2e}")
+    report_runs(scenario)
+
+
+def test_subnormal_band():
+    """Results from 2^-130 to 2^-126 against the absolute limit, which the Accuracy section gives as missed."""
+    scenario = smx_cases.subnormal_band(model_host(), np.random.default_rng(13))
+    run_scenario(scenario, "results below 2^-126")
 
 
 @pytest.mark.parametrize("part", ["open", "masked"])
