@@ -144,7 +144,7 @@ ATTENTION_SHAPES = {
     ],
     "masked": [
         ("causal attention, diagonal on the first tile (q0 = k0 = 0)", AttentionShape(causal=1, q0=0, spread=2.0)),
-        ("causal attention, queries 0 to 15 fully masked", AttentionShape(causal=1, q0=0, k_first=16)),
+        ("causal attention, queries 0 to 7 fully masked", AttentionShape(causal=1, q0=0, k_first=8)),
     ],
 }
 

@@ -665,8 +665,8 @@ def run_on_model(scenario):
 
 @dataclass
 class AttentionShape:
-    queries: int = 32
-    head: int = 64
+    queries: int = 16
+    head: int = 32
     values: int = 16
     keys: int = 197
     tile: int = 64

@@ -126,7 +126,7 @@ async def rate(dut):
     model = env.new_model()
     scenario, labels = rate_job(Host.for_env(env, model), np.random.default_rng(env.seed))
     times = VqTimes(env)
-    results = await env.run(scenario.ring, model, max_cycles=400_000)
+    results = await env.run(scenario.ring, model, max_cycles=150_000)
     times.stop()
     failures = scenario.judge(results) + scenario.unjudged()
     if len(times.takes) != len(labels) or len(times.dones) != len(labels):
