@@ -126,8 +126,12 @@ async def rate(dut):
     model = env.new_model()
     scenario, labels = rate_job(Host.for_env(env, model), np.random.default_rng(env.seed))
     times = VqTimes(env)
-    results = await env.run(scenario.ring, model, max_cycles=150_000)
-    times.stop()
+    try:
+        results = await env.run(scenario.ring, model, max_cycles=150_000)
+    finally:
+        times.stop()
+        for label, take, done in zip(labels, times.takes, times.dones + [None] * len(labels)):
+            env.log.info("%-36s taken at cycle %d, retired %s", label, take, "at cycle %d" % done if done is not None else "not yet")
     failures = scenario.judge(results) + scenario.unjudged()
     if len(times.takes) != len(labels) or len(times.dones) != len(labels):
         raise TestFailure(f"{len(times.takes)} VQ takes and {len(times.dones)} retirements seen, expected {len(labels)} of each")
