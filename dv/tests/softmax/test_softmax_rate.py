@@ -1,5 +1,7 @@
 """Rates of SOFTMAX and the VEC row scale at the top level"""
 
+import dataclasses
+
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -16,6 +18,7 @@ COLS = 256
 SHORT_COLS = 64
 VEC_COLS = 64
 STRIPE = 16
+SEM_DONE = 3
 
 # Limits of the Rate section of the Softmax specification: (ideal, limit)
 SOFTMAX_LIMITS = {COLS: (8_192, 9_011), SHORT_COLS: (2_048, 2_457)}
@@ -99,12 +102,14 @@ def rate_job(host, rng):
         ("VEC residual", vec(enc.VEC_RESIDUAL, 0, 0)),
         ("VEC residual with rowscale alpha", vec(enc.VEC_RESIDUAL, 1, short_stats)),
     ]
+    # Let only the VQ queue wait on SEM_VQ, and the stores on the last VEC's own semaphore
+    work[-1] = (work[-1][0], dataclasses.replace(work[-1][1], signal_sem=SEM_DONE))
     body = list(b.loads) + [wait(enc.QUEUE_VQ, SEM_LOADS, len(b.loads))]
     for number, (_, desc) in enumerate(work):
         if number:
             body.append(wait(enc.QUEUE_VQ, SEM_VQ, 1))
         body.append(desc)
-    body.append(wait(enc.QUEUE_DMA, SEM_VQ, 1))
+    body.append(wait(enc.QUEUE_DMA, SEM_DONE, 1))
     b.store(long_dst, nb_long * block_bytes(FMT_E4M3), ROWS, long_pitch)
     b.store(long_scales, ROWS * nb_long)
     b.store(short_dst, nb_short * block_bytes(FMT_E4M3), ROWS, short_pitch)
