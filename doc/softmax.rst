@@ -307,9 +307,9 @@ Error             SOFTMAX rule that fails
 
 ``q0`` and ``k0`` are not checked when ``causal`` is 0, nor are
 ``scale_addr`` and ``scale_pitch`` with ``fmt`` 7. The reserved bits of
-their words are checked as always. The scratchpad size and the overlaps are
-checked on the whole statistics range, ``stats_addr`` to ``stats_addr + 4 *
-V - 1``.
+their words are checked as always. The scratchpad size is checked on the
+statistics bytes written, up to ``stats_addr + 3 * V + 4 * rows - 1``, and
+the overlaps on the whole statistics range.
 
 The read footprint of a SOFTMAX runs from the lowest to the highest byte of
 the source range and the statistics range, and its write footprint from
