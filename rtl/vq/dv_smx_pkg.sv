@@ -46,17 +46,17 @@ package dv_smx_pkg;
 
   // Scale constant c = scale * log2(e): sig * 2^exp, sig with its top bit set
   typedef struct packed {
-    logic                  zero;
-    logic                  sign;
-    logic [31:0]           sig;
-    logic signed [9:0]     exp;
+    logic              zero;
+    logic              sign;
+    logic [31:0]       sig;
+    logic signed [9:0] exp;
   } dv_smx_const_t;
 
   // Power of two P * 2^(n - 23); zero when the power is 0
   typedef struct packed {
-    logic                          zero;
-    logic [POW_W-1:0]              sig;
-    logic signed [POW_EXP_W-1:0]   exp;
+    logic                        zero;
+    logic [POW_W-1:0]            sig;
+    logic signed [POW_EXP_W-1:0] exp;
   } dv_smx_pow_t;
 
   // Row statistics that the output pass and the writes need
@@ -68,5 +68,41 @@ package dv_smx_pkg;
     logic [31:0] recip;
     logic        invalid;
   } dv_smx_row_t;
+
+  // Engine: rows per group and the row statistics kept for two groups
+  localparam int unsigned SMX_GROUP_ROWS = 16;
+  localparam int unsigned SMX_ENTRIES = 2 * SMX_GROUP_ROWS;
+  localparam int unsigned SMX_ENTRY_W = $clog2(SMX_ENTRIES);
+  localparam int unsigned SMX_STATS = 4;
+  localparam int unsigned SMX_ROW_W = 16;
+  localparam int unsigned SMX_CHUNK_W = 12;
+
+  // Pass of a chunk
+  typedef enum logic {
+    SMX_PASS_STATS = 1'b0,
+    SMX_PASS_OUT   = 1'b1
+  } dv_smx_pass_e;
+
+  // Read group tag, kept beside the group until its words are back
+  typedef struct packed {
+    dv_smx_pass_e         pass;
+    logic [SMX_ROW_W-1:0] row;
+    logic                 row_first;
+    logic                 row_last;
+    logic                 old_load;
+    logic                 desc_last;
+    logic [SMX_LANES-1:0] lanes;
+    logic [SMX_LANES-1:0] masked;
+  } dv_smx_rtag_t;
+
+  // Tag that travels through the datapath
+  typedef struct packed {
+    dv_smx_pass_e           pass;
+    logic                   row_first;
+    logic                   row_last;
+    logic                   desc_last;
+    logic [SMX_ENTRY_W-1:0] entry;
+    logic [SMX_LANES-1:0]   lanes;
+  } dv_smx_ptag_t;
 
 endpackage

@@ -1,4 +1,5 @@
 rtl/vq/dv_vq_pkg.sv
+rtl/vq/dv_smx_pkg.sv
 rtl/vq/dv_vq_seq_col.sv
 rtl/vq/dv_vq_seq.sv
 rtl/vq/dv_vq_wr.sv
@@ -13,4 +14,7 @@ rtl/vq/dv_vec_fadd.sv
 rtl/vq/dv_vec_gelu.sv
 rtl/vq/dv_vec_lane.sv
 rtl/vq/dv_vec.sv
+rtl/vq/dv_smx_seq.sv
+rtl/vq/dv_smx_stats.sv
+rtl/vq/dv_smx.sv
 rtl/vq/dv_vq.sv
