@@ -42,8 +42,14 @@ module dv_vq
   logic           [      SEQ_W-1:0] alloc_seq;
   logic                             slot_free;
   logic                             seq_busy;
+  logic                             seq_cmd_ready;
+  logic                             cmd_is_smx;
+  logic                             vq_clear;
 
   // Read groups
+  logic                             seq_group_valid;
+  dv_vq_group_t                     seq_group;
+  logic           [SPM_WADDR_W-1:0] seq_group_addr   [RD_PORTS];
   logic                             group_valid;
   logic                             group_ready;
   dv_vq_group_t                     group;
@@ -55,6 +61,7 @@ module dv_vq
   dv_vq_group_t                     head;
   logic                             head_pop;
   logic           [GROUP_CNT_W-1:0] group_count;
+  logic                             vq_pop;
 
   // Read ports
   logic           [   RD_PORTS-1:0] rd_valid_q;
@@ -92,6 +99,21 @@ module dv_vq
   dv_vq_out_t                       dp_out;
   logic                             wr_empty;
 
+  // Softmax
+  dv_flag_mode_e                    smx_flag_mode;
+  logic                             smx_cmd_ready;
+  logic                             smx_group_valid;
+  dv_vq_group_t                     smx_group;
+  logic           [SPM_WADDR_W-1:0] smx_group_addr   [RD_PORTS];
+  logic                             smx_head_own;
+  logic                             smx_head_ready;
+  logic                             smx_quant_valid;
+  logic           [           31:0] smx_quant_elem   [   LANES];
+  dv_vq_qtag_t                      smx_quant_tag;
+  dv_vq_out_t                       smx_out;
+  logic                             smx_busy;
+  logic                             smx_idle;
+
   // Column-axis tiles
   logic                             col_fill;
   logic                             col_fill_ready;
@@ -104,27 +126,72 @@ module dv_vq
   // Accept a descriptor
   assign cmd_quant = dv_desc_quant_t'(cmd_vq_cmd.desc);
   assign cmd_vec = dv_desc_vec_t'(cmd_vq_cmd.desc);
-  assign cmd_flag_mode = (cmd_quant.hdr.opcode == OP_QUANT) ? cmd_quant.flag_mode :
-      cmd_vec.flag_mode;
+  assign cmd_flag_mode = cmd_is_smx ? smx_flag_mode :
+      (cmd_quant.hdr.opcode == OP_QUANT) ? cmd_quant.flag_mode : cmd_vec.flag_mode;
   assign cmd_accept = cmd_vq_cmd_valid && vq_cmd_cmd_ready;
+
+  // A SOFTMAX starts on an empty engine and VEC and QUANT wait for it, so the two sequencers
+  // never share the quantizer or the write path
+  assign vq_clear = !seq_busy && !head_valid && quant_idle && vec_empty;
+  assign vq_cmd_cmd_ready = cmd_is_smx ? (smx_cmd_ready && vq_clear) : (seq_cmd_ready && !smx_busy);
 
   dv_vq_seq #(
       .TRAINING(TRAINING)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(cmd_vq_cmd_valid),
-      .cmd_ready(vq_cmd_cmd_ready),
+      .cmd_valid(cmd_vq_cmd_valid && !cmd_is_smx && !smx_busy),
+      .cmd_ready(seq_cmd_ready),
       .cmd(cmd_vq_cmd),
       .cmd_seq(alloc_seq),
       .slot_free(slot_free),
       .abort(cmd_vq_abort),
-      .group_valid(group_valid),
+      .group_valid(seq_group_valid),
       .group_ready(group_ready),
-      .group(group),
-      .group_addr(group_addr),
+      .group(seq_group),
+      .group_addr(seq_group_addr),
       .busy(seq_busy)
   );
+
+  dv_smx #(
+      .TRAINING(TRAINING)
+  ) u_smx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(cmd_vq_cmd_valid && cmd_is_smx && vq_clear),
+      .cmd_ready(smx_cmd_ready),
+      .cmd(cmd_vq_cmd),
+      .cmd_match(cmd_is_smx),
+      .cmd_flag_mode(smx_flag_mode),
+      .cmd_seq(alloc_seq),
+      .slot_free(slot_free),
+      .abort(cmd_vq_abort),
+      .advance(advance),
+      .group_valid(smx_group_valid),
+      .group_ready(group_ready),
+      .group(smx_group),
+      .group_addr(smx_group_addr),
+      .head_own(smx_head_own),
+      .head_ready(smx_head_ready),
+      .head_pop(head_pop),
+      .head_words(word_data),
+      .quant_valid_s0(smx_quant_valid),
+      .quant_elem_s0(smx_quant_elem),
+      .quant_tag_s0(smx_quant_tag),
+      .quant_out(quant_out),
+      .smx_out(smx_out),
+      .busy(smx_busy),
+      .idle(smx_idle)
+  );
+
+  // Take the group of whichever sequencer runs
+  assign group_valid = seq_group_valid || smx_group_valid;
+  assign group = smx_group_valid ? smx_group : seq_group;
+  always_comb begin
+    for (int p = 0; p < RD_PORTS; p++) begin
+      group_addr[p] = smx_group_valid ? smx_group_addr[p] : seq_group_addr[p];
+    end
+  end
 
   // Issue a group when every port it uses is free and has reserved room
   always_comb begin
@@ -228,6 +295,8 @@ module dv_vq
     head_ready = 1'b0;
     if (cmd_vq_abort) begin
       head_ready = 1'b1;
+    end else if (smx_head_own) begin
+      head_ready = smx_head_ready;
     end else begin
       case (head.kind)
         GROUP_QUANT:     head_ready = advance && vec_quant_clear && col_empty;
@@ -240,6 +309,7 @@ module dv_vq
   end
 
   assign head_pop = head_data_ok && head_ready;
+  assign vq_pop   = head_pop && !cmd_vq_abort && !smx_head_own;
 
   // Split the words into lanes, zeroing lanes past the last column
   always_comb begin
@@ -251,7 +321,7 @@ module dv_vq
     end
   end
 
-  assign col_fill = head_pop && !cmd_vq_abort && (head.kind == GROUP_QUANT_COL);
+  assign col_fill = vq_pop && (head.kind == GROUP_QUANT_COL);
   assign col_words[0] = word_data[0];
   assign col_words[1] = word_data[1];
 
@@ -287,15 +357,16 @@ module dv_vq
   end
 
   // Row-axis groups wait for the tile buffer to drain, so the two never meet
-  assign quant_valid_s0 = (head_pop && !cmd_vq_abort && (head.kind == GROUP_QUANT)) || col_valid_s0;
-  assign quant_tag_s0 = col_valid_s0 ? col_tag_s0 : head.qtag;
+  assign quant_valid_s0 = (vq_pop && (head.kind == GROUP_QUANT)) || col_valid_s0 || smx_quant_valid;
+  assign quant_tag_s0 = smx_quant_valid ? smx_quant_tag : (col_valid_s0 ? col_tag_s0 : head.qtag);
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      quant_elem_s0[l] = col_valid_s0 ? col_elem_s0[l] : lane_a[l];
+      quant_elem_s0[l] = smx_quant_valid ? smx_quant_elem[l] :
+          (col_valid_s0 ? col_elem_s0[l] : lane_a[l]);
     end
   end
-  assign vec_valid_s0 = head_pop && !cmd_vq_abort && (head.kind == GROUP_VEC_ROW);
-  assign vec_param_s0 = head_pop && !cmd_vq_abort && (head.kind == GROUP_VEC_PARAM);
+  assign vec_valid_s0 = vq_pop && (head.kind == GROUP_VEC_ROW);
+  assign vec_param_s0 = vq_pop && (head.kind == GROUP_VEC_PARAM);
 
   dv_quant #(
       .TRAINING(TRAINING)
@@ -331,7 +402,7 @@ module dv_vq
 
   // A datapath starts only once the other's results all come out ahead of its own, so the two
   // never drive the write path in one cycle and their writes stay in descriptor order
-  assign dp_out = cmd_vq_abort ? '0 : (quant_out | vec_out);
+  assign dp_out = cmd_vq_abort ? '0 : (smx_busy ? smx_out : (quant_out | vec_out));
 
   dv_vq_wr u_wr (
       .clk(clk),
@@ -355,7 +426,7 @@ module dv_vq
 
   // Idle once nothing is held or outstanding
   always_comb begin
-    vq_cmd_idle = !seq_busy && !head_valid && quant_idle && vec_empty && wr_empty;
+    vq_cmd_idle = !seq_busy && !head_valid && quant_idle && vec_empty && wr_empty && smx_idle;
     for (int p = 0; p < RD_PORTS; p++) begin
       if (rd_used_q[p] != '0) begin
         vq_cmd_idle = 1'b0;
