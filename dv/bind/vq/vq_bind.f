@@ -1,5 +1,6 @@
 dv/bind/vq/dv_vq_checker.sv
 dv/bind/vq/dv_vq_wr_checker.sv
+dv/bind/vq/dv_smx_checker.sv
 dv/bind/vq/dv_quant_col_checker.sv
 dv/bind/vq/dv_vec_gelu_checker.sv
 dv/bind/vq/vq_bind.sv

@@ -34,7 +34,7 @@ bind dv_vq dv_vq_checker u_dv_vq_checker (
     .col_fill_ready   (col_fill_ready),
     .col_valid        (col_valid_s0),
     .col_empty        (col_empty),
-    .quant_row_valid  (head_pop && !cmd_vq_abort && (head.kind == GROUP_QUANT))
+    .quant_row_valid  (vq_pop && (head.kind == GROUP_QUANT))
 );
 
 bind dv_quant_col dv_quant_col_checker u_dv_quant_col_checker (
@@ -98,4 +98,37 @@ bind dv_vq_wr dv_vq_wr_checker u_dv_vq_wr_checker (
     .queue_seq     ('{fifo_out[0].seq, fifo_out[1].seq}),
     .push          (fifo_push & fifo_in_ready),
     .push_seq      ('{fifo_in[0].seq, fifo_in[1].seq})
+);
+
+bind dv_smx dv_smx_checker u_dv_smx_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .live          (live),
+    .busy          (busy_q),
+    .accept        (accept),
+    .head_pop      (head_pop),
+    .tag_valid     (tag_valid),
+    .tag_push      (group_valid && group_ready),
+    .tag_in_ready  (tag_in_ready),
+    .head_tag      (head_tag),
+    .path_in_valid (path_in_valid),
+    .reuse_limit   (reuse_limit),
+    .rows_done     (rows_done),
+    .words_done    (words_done),
+    .row_take      (row_take),
+    .row_entry     (row_out_entry),
+    .stats_wr_valid(stats_wr_valid),
+    .stats_wr_take (stats_wr_take),
+    .port0_used    (port0_used),
+    .port1_used    (port1_used),
+    .quant_wr0     (quant_out.wr0_valid),
+    .quant_wr1     (quant_out.wr1_valid),
+    .fp_wr0        (fp_wr0_valid),
+    .fp_wr1        (fp_wr1_valid),
+    .advance       (advance),
+    .end_fire      (end_fire),
+    .rows          (desc_q.rows),
+    .stats_finished(stats_wr_finished),
+    .out_done      (out_done_q)
 );
