@@ -23,6 +23,13 @@ $(eval $(call vq_test,vec_gelu_accuracy,23))
 $(eval $(call vq_test,mixed_stream,31))
 $(eval $(call vq_test,abort_and_reset,41))
 $(eval $(call vq_test,rate,61))
+$(eval $(call vq_test,softmax_fp32,81))
+$(eval $(call vq_test,softmax_chain,82))
+$(eval $(call vq_test,softmax_mx,83))
+$(eval $(call vq_test,softmax_specials,84))
+$(eval $(call vq_test,softmax_stream,85))
+$(eval $(call vq_test,softmax_abort,86))
+$(eval $(call vq_test,softmax_throughput,87))
 
 # Training build
 define vq_training_test
@@ -36,6 +43,7 @@ $(eval $(call vq_training_test,quant_column_axis,52))
 $(eval $(call vq_training_test,quant_column_stochastic,53))
 $(eval $(call vq_training_test,tiny_stochastic,54))
 $(eval $(call vq_training_test,column_throughput,62))
+$(eval $(call vq_training_test,softmax_stochastic,88))
 
 # Stream, mixed and abort tests again in the training build, where they add column-axis QUANTs
 define vq_training_rerun
@@ -54,6 +62,7 @@ endef
 $(eval $(call vq_training_rerun,quant_stream,13))
 $(eval $(call vq_training_rerun,mixed_stream,32))
 $(eval $(call vq_training_rerun,abort_and_reset,42))
+$(eval $(call vq_training_rerun,softmax_stream,89))
 
 # Abort at every cycle of a descriptor's start, in both builds
 TESTS += vq_abort_states vq_abort_states_training

@@ -639,3 +639,329 @@ async def rate(dut):
     ideal = len(descs) * 16
     log(dut, f"8 QUANTs and 8 VECs in turn: {chain_cycles} cycles to retire the last, "
              f"{ideal} ideal")
+
+
+# SOFTMAX
+
+SPM_SIZE = 1 << 20
+SMX_FP32 = 7
+
+
+def smx_layout(base, rows, cols, fmt=SMX_FP32, src_extra=0, dst_extra=0, scale_extra=0, scale_skew=0,
+               **fields):
+    """A SOFTMAX with its source, results, scales and statistics placed one after another from base."""
+    src_pitch = 32 * (-(-4 * cols // 32) + src_extra)
+    addr = base
+    src = addr
+    addr += rows * src_pitch
+    if fmt == SMX_FP32:
+        dst_pitch = 32 * (-(-4 * cols // 32) + dst_extra)
+        scale_addr, scale_pitch = 0, 0
+    else:
+        nb = -(-cols // 32)
+        dst_pitch = 32 * (-(-nb * BLOCK_BYTES[fmt] // 32) + dst_extra)
+        scale_pitch = nb + scale_extra
+    dst = addr
+    addr += rows * dst_pitch
+    if fmt != SMX_FP32:
+        scale_addr = addr + scale_skew
+        addr = -(-(scale_addr + rows * scale_pitch) // 32) * 32
+    stats = addr
+    addr += 4 * enc.stats_vector_bytes(rows)
+    assert addr <= SPM_SIZE, "SOFTMAX test layout past the scratchpad"
+    fields.setdefault("scale", 0.125)
+    desc = enc.softmax_descriptor(rows, cols, src, dst, stats, fmt=fmt, src_pitch=src_pitch,
+                                  dst_pitch=dst_pitch, scale_addr=scale_addr, scale_pitch=scale_pitch,
+                                  **fields)
+    return desc, addr
+
+
+def smx_scores(rng, rows, cols, spread=8.0):
+    """Gaussian scores with a row offset, so that rows have different maxima."""
+    offset = rng.standard_normal((rows, 1)) * 30.0
+    return (rng.standard_normal((rows, cols)) * spread + offset).astype(np.float32)
+
+
+def smx_old_stats(rng, rows, special=False):
+    """Old M and d vectors: integers and fractions, and with special set, infinities, NaN and zeros."""
+    m_old = np.round(rng.standard_normal(rows) * 40.0) + rng.choice([0.0, 0.25, -0.5], rows)
+    d_old = np.abs(rng.standard_normal(rows) * 4.0) + 0.5
+    if special:
+        pick = rng.random(rows)
+        m_old[pick < 0.1] = -np.inf
+        d_old[pick < 0.1] = 0.0
+        m_old[(pick >= 0.1) & (pick < 0.15)] = np.inf
+        m_old[(pick >= 0.15) & (pick < 0.2)] = np.nan
+        d_old[(pick >= 0.2) & (pick < 0.25)] = np.nan
+        m_old[(pick >= 0.25) & (pick < 0.3)] = 3.0e38
+        m_old[(pick >= 0.3) & (pick < 0.35)] = -3.0e38
+        d_old[(pick >= 0.35) & (pick < 0.4)] = 1.0e-40
+        d_old[(pick >= 0.4) & (pick < 0.45)] = 3.0e38
+    return m_old.astype(np.float32), d_old.astype(np.float32)
+
+
+def smx_fill(bench, rng, desc, scores=None, special_stats=False):
+    """Write the scores and, without init, old M and d vectors."""
+    if scores is None:
+        scores = smx_scores(rng, desc.rows, desc.cols)
+    fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, scores)
+    if not desc.init:
+        m_old, d_old = smx_old_stats(rng, desc.rows, special_stats)
+        vector = enc.stats_vector_bytes(desc.rows)
+        bench.spm.write(desc.stats_addr, m_old.tobytes())
+        bench.spm.write(desc.stats_addr + vector, d_old.tobytes())
+    return scores
+
+
+def smx_read_fp32(spm, addr, pitch, rows, cols):
+    return np.stack([np.frombuffer(spm.read(addr + r * pitch, 4 * cols), dtype=np.float32)
+                     for r in range(rows)])
+
+
+def smx_accuracy(spm, desc, scores):
+    """Largest relative error of an init and norm FP32 SOFTMAX against the float64 softmax."""
+    got = smx_read_fp32(spm, desc.dst_addr, desc.dst_pitch, desc.rows, desc.cols).astype(np.float64)
+    scale = float(np.frombuffer(np.uint32(desc.scale).tobytes(), dtype=np.float32)[0])
+    y = scores.astype(np.float64) * scale
+    if desc.causal:
+        r = np.arange(desc.rows)[:, None]
+        c = np.arange(desc.cols)[None, :]
+        y = np.where(desc.k0 + c > desc.q0 + r, -np.inf, y)
+    top = y.max(axis=1, keepdims=True)
+    weights = np.exp(y - np.where(np.isfinite(top), top, 0.0))
+    total = weights.sum(axis=1, keepdims=True)
+    # A fully masked row writes +0
+    want = np.where(total > 0, weights / np.where(total > 0, total, 1.0), 0.0)
+    normal = np.abs(want) >= 2.0**-126
+    relative = np.where(normal, np.abs(got - want) / np.where(normal, want, 1.0), 0.0)
+    absolute = np.where(normal, 0.0, np.abs(got - want))
+    return relative.max(), absolute.max()
+
+
+@cocotb.test()
+async def softmax_fp32(dut):
+    """SOFTMAX to FP32 with and without init, norm and causal, rows of 1 to 300 scores."""
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    rng = np.random.default_rng(81)
+    shapes = [(1, 1), (3, 7), (5, 16), (17, 17), (9, 33), (20, 64), (33, 100), (4, 255), (6, 300),
+              (40, 24), (2, 129)]
+    worst = 0.0
+    for i, (rows, cols) in enumerate(shapes):
+        init, norm, causal = int(i % 3 != 1), int(i % 2 == 0), int(i % 4 == 3)
+        desc, _ = smx_layout(0x10000, rows, cols, init=init, norm=norm, causal=causal,
+                             q0=int(rng.integers(0, 40)), k0=int(rng.integers(0, 40)),
+                             scale=float(rng.choice([0.125, 1.0, 0.0883883])),
+                             src_extra=int(rng.integers(0, 2)), dst_extra=int(rng.integers(0, 2)))
+        scores = smx_fill(bench, rng, desc)
+        await run_and_compare(dut, bench, [desc])
+        note = ""
+        if init and norm:
+            relative, absolute = smx_accuracy(bench.spm, desc, scores)
+            worst = max(worst, relative)
+            note = f", largest relative error {relative:.2e} against float64"
+            assert relative <= 2.0**-16 and absolute <= 2.0**-149, "SOFTMAX output outside 2^-16"
+        log(dut, f"SOFTMAX FP32 {rows}x{cols} init {init} norm {norm} causal {causal}: matches the "
+                 f"model{note}")
+    log(dut, f"largest relative error of the normalized results: {worst:.2e} (limit 2^-16)")
+
+
+@cocotb.test()
+async def softmax_chain(dut):
+    """A chain over three key tiles leaves the statistics of the whole row, in place and MX."""
+    bench = Bench(dut, seed=82, stall=0.1)
+    await bench.start()
+    rng = np.random.default_rng(82)
+    rows, tile = 24, 48
+    scores = smx_scores(rng, rows, 3 * tile)
+    stats = None
+    for j in range(3):
+        fmt = SMX_FP32 if j != 1 else 2
+        desc, _ = smx_layout(0x20000 + j * 0x10000, rows, tile, fmt=fmt, init=int(j == 0),
+                             causal=1, q0=100, k0=j * tile, scale=0.25)
+        if stats is None:
+            stats = desc.stats_addr
+        # Every tile shares the statistics vectors of the first
+        desc.stats_addr = stats
+        fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, scores[:, j * tile:(j + 1) * tile])
+        if j == 2:
+            desc.dst_addr = desc.src_addr
+        await run_and_compare(dut, bench, [desc])
+        log(dut, f"tile {j}: matches the model")
+    vector = enc.stats_vector_bytes(rows)
+    m = np.frombuffer(bench.spm.read(stats, 4 * rows), dtype=np.float32).astype(np.float64)
+    d = np.frombuffer(bench.spm.read(stats + vector, 4 * rows), dtype=np.float32).astype(np.float64)
+    y = scores.astype(np.float64) * 0.25 * np.log2(np.e)
+    c = np.arange(3 * tile)[None, :]
+    r = np.arange(rows)[:, None]
+    y = np.where(c > 100 + r, -np.inf, y)
+    want = np.log2(np.exp2(y - y.max(axis=1, keepdims=True)).sum(axis=1)) + y.max(axis=1)
+    error = np.abs(np.log2(d) + m - want).max()
+    log(dut, f"log2 of the row sums from the statistics: largest error {error:.2e}")
+    assert error < 2.0**-16, "chained statistics do not give the softmax sum of the whole row"
+
+
+@cocotb.test()
+async def softmax_mx(dut):
+    """SOFTMAX to every MX format with partial last blocks, init, norm and causal."""
+    bench = Bench(dut, seed=83)
+    await bench.start()
+    rng = np.random.default_rng(83)
+    for fmt in FORMATS:
+        for cols in rng.choice([1, 20, 32, 40, 77, 96, 129, 300], 3, replace=False):
+            rows, cols = int(rng.integers(1, 20)), int(cols)
+            init, norm, causal = (int(v) for v in rng.integers(0, 2, 3))
+            desc, _ = smx_layout(0x10000, rows, cols, fmt=fmt, init=init, norm=norm, causal=causal,
+                                 q0=int(rng.integers(0, 60)), k0=int(rng.integers(0, 60)),
+                                 dst_extra=int(rng.integers(0, 2)), scale_extra=int(rng.integers(0, 9)),
+                                 scale_skew=int(rng.integers(0, 32)))
+            smx_fill(bench, rng, desc)
+            await run_and_compare(dut, bench, [desc])
+            log(dut, f"SOFTMAX {FORMATS[fmt]} {rows}x{cols} init {init} norm {norm} causal {causal}: "
+                     f"matches the model, flags {bench.dones[-1]['flags']:#x}")
+
+
+@cocotb.test()
+async def softmax_specials(dut):
+    """NaN, infinities, subnormals and huge scores, special old statistics and scales, flags and trap."""
+    bench = Bench(dut, seed=84)
+    await bench.start()
+    rng = np.random.default_rng(84)
+    scales = [0.125, 0.0, 1.0e-40, -0.5, 2.0**100, 3.0e38, -1.0e-3]
+    for i, scale in enumerate(scales):
+        for fmt in (SMX_FP32, int(rng.integers(0, 6))):
+            rows, cols = int(rng.integers(1, 24)), int(rng.integers(1, 80))
+            flag_mode = i % 3
+            desc, _ = smx_layout(0x10000, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                                 norm=int(rng.integers(0, 2)), causal=int(rng.integers(0, 2)),
+                                 q0=int(rng.integers(0, 30)), k0=int(rng.integers(0, 60)),
+                                 scale=scale, flag_mode=flag_mode)
+            smx_fill(bench, rng, desc, scores=special_values(rng, (rows, cols)), special_stats=True)
+            await run_and_compare(dut, bench, [desc])
+            done = bench.dones[-1]
+            log(dut, f"SOFTMAX scale {scale:g} {'FP32' if fmt == SMX_FP32 else FORMATS[fmt]} "
+                     f"{rows}x{cols} flag_mode {flag_mode}: matches the model, code {done['code']:#x} "
+                     f"flags {done['flags']:#x}")
+
+    # A row whose only finite score stays, and one NaN row, under trap
+    desc, _ = smx_layout(0x10000, 2, 20, init=1, flag_mode=2)
+    scores = np.full((2, 20), -np.inf, dtype=np.float32)
+    scores[0, 5] = 3.0
+    scores[1, 7] = np.nan
+    smx_fill(bench, rng, desc, scores=scores)
+    await run_and_compare(dut, bench, [desc])
+    assert bench.dones[-1]["code"] == ERR_FP_TRAP, "a NaN row under trap did not retire with ERR_FP_TRAP"
+    log(dut, "NaN row under flag_mode 2 retires with ERR_FP_TRAP after writing its results")
+
+
+@cocotb.test()
+async def softmax_stream(dut):
+    """SOFTMAX between VEC and QUANT, back to back under port backpressure and random latency."""
+    bench = Bench(dut, seed=85, stall=0.4, read_jitter=11, write_jitter=11)
+    await bench.start()
+    rng = np.random.default_rng(85)
+    descs = []
+    for i in range(12):
+        base = i * 0x14000
+        kind = i % 3
+        if kind == 1:
+            fmt = int(rng.choice([SMX_FP32, 0, 2, 3, 5]))
+            rows, cols = int(rng.integers(1, 40)), int(rng.integers(1, 140))
+            desc, end = smx_layout(base, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                                   norm=int(rng.integers(0, 2)), causal=int(rng.integers(0, 2)),
+                                   q0=int(rng.integers(0, 40)), k0=int(rng.integers(0, 40)),
+                                   flag_mode=int(rng.integers(0, 2)))
+            assert end <= base + 0x14000
+            if fmt == SMX_FP32 and rng.random() < 0.5:
+                desc.dst_addr = desc.src_addr
+            smx_fill(bench, rng, desc)
+        elif kind == 0:
+            ops = int(rng.choice([1, 3, 7, 16]))
+            desc = vec_desc(ops, int(rng.integers(1, 6)), int(rng.integers(1, 60)), base)
+            vec_fill(bench, rng, desc, special=bool(rng.integers(0, 2)))
+        else:
+            fmt = int(rng.integers(0, 6))
+            rows, cols = int(rng.integers(1, 6)), int(rng.integers(1, 130))
+            desc = quant_desc(fmt, rows, cols, base, base + 0x8000, base + 0xC000)
+            fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
+        descs.append(desc)
+    await run_and_compare(dut, bench, descs, training=bool(TRAINING), seed=0x50F7)
+    log(dut, f"{len(descs)} VEC, SOFTMAX and QUANT descriptors in turn: match the model in "
+             f"{bench.cycle} cycles, {bench.reads_checked} word reads inside the read footprints")
+
+
+@cocotb.test()
+async def softmax_abort(dut):
+    """Abort a SOFTMAX in mid-descriptor, reset in mid-SOFTMAX, and run cleanly after each."""
+    bench = Bench(dut, seed=86, stall=0.2)
+    await bench.start()
+    rng = np.random.default_rng(86)
+    for wait, fmt in ((15, SMX_FP32), (90, 2), (260, SMX_FP32), (400, 3)):
+        desc, _ = smx_layout(0x10000, 48, 70, fmt=fmt, init=0)
+        smx_fill(bench, rng, desc)
+        bench.submit(desc, 1)
+        await bench.run(wait)
+        await bench.abort_and_wait()
+        log(dut, f"SOFTMAX aborted after {wait} cycles: idle at cycle {bench.cycle}")
+        desc, _ = smx_layout(0x80000, 20, 40, fmt=int(rng.choice([SMX_FP32, 2])), init=0, norm=1)
+        smx_fill(bench, rng, desc)
+        bench.dones.clear()
+        await run_and_compare(dut, bench, [desc])
+        log(dut, "SOFTMAX after the abort matches the model")
+
+    desc, _ = smx_layout(0x10000, 48, 70, init=1)
+    smx_fill(bench, rng, desc)
+    bench.submit(desc, 1)
+    await bench.run(120)
+    await bench.reset()
+    bench.dones.clear()
+    idle = await bench.step()
+    assert idle, "engine not idle in the first cycle after reset"
+    desc, _ = smx_layout(0x80000, 20, 40, fmt=5, init=1, norm=1)
+    smx_fill(bench, rng, desc)
+    await run_and_compare(dut, bench, [desc])
+    log(dut, "SOFTMAX after a reset in mid-SOFTMAX matches the model")
+
+
+@cocotb.test()
+async def softmax_stochastic(dut):
+    """Training build: SOFTMAX to MX with stochastic rounding against the model's LFSR streams."""
+    assert TRAINING, "stochastic rounding needs the training build (TRAINING=1)"
+    bench = Bench(dut, seed=88, stall=0.2, read_jitter=7)
+    await bench.start()
+    rng = np.random.default_rng(88)
+    descs = []
+    for i, fmt in enumerate(FORMATS):
+        rows, cols = int(rng.integers(1, 12)), int(rng.integers(1, 120))
+        desc, _ = smx_layout(i * 0x20000, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                             norm=int(rng.integers(0, 2)), round=1)
+        smx_fill(bench, rng, desc)
+        descs.append(desc)
+    await run_and_compare(dut, bench, descs, training=True, seed=0x5A17)
+    log(dut, f"{len(descs)} stochastic SOFTMAXes match the model")
+
+
+# Rate limits of SOFTMAX to MXFP8 E4M3, from the issue to the retirement
+SMX_RATE_LIMITS = {(256, 256): 9011, (256, 64): 2457}
+
+
+@cocotb.test()
+async def softmax_throughput(dut):
+    """SOFTMAX to E4M3 at 256x256 and 256x64, with and without init, every port ready."""
+    bench = Bench(dut, seed=87, read_jitter=4, write_jitter=4)
+    await bench.start()
+    rng = np.random.default_rng(87)
+    failures = []
+    for (rows, cols), limit in SMX_RATE_LIMITS.items():
+        for init in (1, 0):
+            desc, _ = smx_layout(0x00000, rows, cols, fmt=2, init=init)
+            smx_fill(bench, rng, desc)
+            start = bench.cycle
+            await run_and_compare(dut, bench, [desc])
+            cycles = bench.dones[-1]["cycle"] - start
+            ideal = 2 * rows * -(-cols // 16)
+            log(dut, f"SOFTMAX E4M3 {rows}x{cols} init {init}: {cycles} cycles to retire, ideal "
+                     f"{ideal}, limit {limit}")
+            if cycles > limit:
+                failures.append(f"{rows}x{cols} init {init}: {cycles} cycles, limit {limit}")
+    assert not failures, "SOFTMAX over its rate limit: " + "; ".join(failures)

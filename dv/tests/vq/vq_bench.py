@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import quant as model_quant
+from model import softmax as model_softmax
 from model import vec as model_vec
 from model.errors import TrapError
 from model.memory import SPM_BYTES, Scratchpad
@@ -167,24 +168,29 @@ def model_context(spm, training, seed=0, position=0):
                    position=position)
 
 
+def model_module(desc):
+    """The reference model module of a VEC, QUANT or SOFTMAX."""
+    return {0x31: model_quant, 0x32: model_softmax}.get(desc.opcode, model_vec)
+
+
 def read_footprint(desc, spm, training=False):
     """Half-open byte intervals that desc reads, from the reference model."""
     ctx = model_context(spm, training)
-    module = model_quant if desc.opcode == 0x31 else model_vec
+    module = model_module(desc)
     return list(module.footprint(desc, ctx).spm_read)
 
 
 def written_bytes(desc, spm, training=False):
     """The bytes of desc's write footprint as they stand in spm, as (address, bytes) pairs."""
     ctx = model_context(spm, training)
-    module = model_quant if desc.opcode == 0x31 else model_vec
+    module = model_module(desc)
     return [(lo, spm.read(lo, hi - lo)) for lo, hi in module.footprint(desc, ctx).spm_write]
 
 
 def apply_model(desc, spm, training=False, seed=0, position=0):
-    """Run one VEC or QUANT through the reference model; returns (flags, error code)."""
+    """Run one VEC, QUANT or SOFTMAX through the reference model; returns (flags, error code)."""
     ctx = model_context(spm, training, seed, position)
-    module = model_quant if desc.opcode == 0x31 else model_vec
+    module = model_module(desc)
     module.check(desc, ctx)
     try:
         return module.execute(desc, ctx), 0
