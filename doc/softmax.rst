@@ -315,6 +315,18 @@ rows on one 16-lane datapath, so the ideal is ``2 * rows * ceil(cols /
 16)`` cycles. The old statistics, the statistics writes and the MX scales
 use ports and cycles that the score reads leave free.
 
+The rows are taken in groups of 16, and the statistics pass runs up to two
+groups ahead of the output pass: the statistics of groups 0 and 1 come
+first, and each output group is then followed by the statistics of the
+group two ahead. A row's statistics are ready before its output pass
+starts when each row holds two chunks or more (17 scores or more), so the
+row end latency is hidden. With one chunk per row, the first and the last
+output group wait for their statistics. The engine keeps the statistics of
+32 rows, reads the old ``M`` and ``d`` of 8 rows in one word each, and
+writes each vector 8 rows to a word once those rows are done. An MX row of
+an odd number of chunks takes one more cycle in the output pass for the
++0 half block that ends it.
+
 =================================================== ========== ==========
 SOFTMAX, MXFP8 E4M3 output                          Ideal      Limit
 =================================================== ========== ==========
@@ -325,6 +337,19 @@ SOFTMAX, MXFP8 E4M3 output                          Ideal      Limit
 The limits count the cycles from the descriptor's issue to the VQ engine to
 its retirement, with every scratchpad port ready. The figures measured at
 the top level are in the README.
+
+The unit testbench measures them with every port ready, read data back in
+6 to 10 cycles and writes counted 3 to 7 cycles after they are taken
+(``make test-vq_softmax_throughput``):
+
+=================================================== ========== ==========
+SOFTMAX, MXFP8 E4M3 output                          ``init``   Cycles
+=================================================== ========== ==========
+256 rows of 256 scores                              1          8,239
+256 rows of 256 scores                              0          8,236
+256 rows of 64 scores                               1          2,095
+256 rows of 64 scores                               0          2,093
+=================================================== ========== ==========
 
 Power-of-two table
 ~~~~~~~~~~~~~~~~~~

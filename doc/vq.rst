@@ -396,6 +396,16 @@ row has passed 16 of its 25 stages, and a VEC that follows a column-axis
 QUANT waits until the tile buffers have drained. The results of the two
 datapaths therefore reach the write ports in descriptor order.
 
+A SOFTMAX has the engine to itself. It starts once the VEC and QUANT
+descriptors before it have left the read sequencer and both datapaths, and
+a VEC or QUANT after it starts once it has handed its last result and
+statistics word to the write ports. A boundary next to a SOFTMAX therefore
+costs the read latency and the depth of the datapath that drains. In the
+unit testbench, with every port ready, the next descriptor is issued 23
+cycles after the last read group of a QUANT, 38 after that of a VEC and 39
+after that of a SOFTMAX. The writes of one descriptor can still wait for
+their completions while the next one reads.
+
 The table gives the cycles from the first issue to the last retirement in
 the unit testbench, with every port ready, read data back in 6 to 10 cycles
 and writes counted 3 to 7 cycles after they are taken (5 to 9 for a partial
