@@ -401,9 +401,9 @@ descriptors before it have left the read sequencer and both datapaths, and
 a VEC or QUANT after it starts once it has handed its last result and
 statistics word to the write ports. A boundary next to a SOFTMAX therefore
 costs the read latency and the depth of the datapath that drains. In the
-unit testbench, with every port ready, the next descriptor is issued 23
-cycles after the last read group of a QUANT, 38 after that of a VEC and 39
-after that of a SOFTMAX. The writes of one descriptor can still wait for
+unit testbench, with every port ready, the next descriptor is issued about
+23 cycles after the last read group of a QUANT, 38 after that of a VEC and
+39 after that of a SOFTMAX. The writes of one descriptor can still wait for
 their completions while the next one reads.
 
 The table gives the cycles from the first issue to the last retirement in

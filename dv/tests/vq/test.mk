@@ -30,6 +30,8 @@ $(eval $(call vq_test,softmax_specials,84))
 $(eval $(call vq_test,softmax_stream,85))
 $(eval $(call vq_test,softmax_abort,86))
 $(eval $(call vq_test,softmax_throughput,87))
+# Four SOFTMAXes of up to 256 rows of 256 scores, each checked against the model
+vq_softmax_throughput_TIMEOUT := 900
 
 # Training build
 define vq_training_test
