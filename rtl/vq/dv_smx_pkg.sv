@@ -12,6 +12,18 @@ package dv_smx_pkg;
   localparam int unsigned SUM_W = 45;
   localparam int unsigned PARTIALS = 4;
 
+  // Power-of-two input T = t * 2^24, with a 26-bit integer part
+  localparam int unsigned T_W = Y_W + 2;
+
+  // Powers with an exponent n below this are taken as zero
+  localparam int signed POW_N_MIN = -512;
+
+  // Latencies in enabled cycles
+  localparam int unsigned CONST_LAT = 4;
+  localparam int unsigned SCORE_LAT = 3;
+  localparam int unsigned POW2_LAT = 4;
+  localparam int unsigned PATH_LAT = 14;
+
   // Largest fixed-point score magnitude, 2^47 - 1 units of 2^-24
   localparam logic [Y_W-2:0] Y_MAX = '1;
 
