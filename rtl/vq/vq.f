@@ -4,6 +4,7 @@ rtl/vq/dv_smx_pow2_table.sv
 rtl/vq/dv_smx_const.sv
 rtl/vq/dv_smx_score.sv
 rtl/vq/dv_smx_pow2.sv
+rtl/vq/dv_smx_path.sv
 rtl/vq/dv_vq_seq_col.sv
 rtl/vq/dv_vq_seq.sv
 rtl/vq/dv_vq_wr.sv
