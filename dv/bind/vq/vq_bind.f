@@ -5,3 +5,5 @@ dv/bind/vq/dv_vec_gelu_checker.sv
 dv/bind/vq/vq_bind.sv
 dv/bind/vq/dv_vq_cover.sv
 dv/bind/vq/vq_cover_bind.sv
+dv/bind/vq/dv_smx_path_checker.sv
+dv/bind/vq/smx_bind.sv
