@@ -2,6 +2,10 @@
 
 package dv_smx_pkg;
 
+  // Each softmax block uses part of these constants, so a block linted alone
+  // leaves some unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // Datapath sizes
   localparam int unsigned SMX_LANES = 16;
   localparam int unsigned Y_W = 48;
@@ -11,6 +15,19 @@ package dv_smx_pkg;
   localparam int unsigned POW_EXP_W = 10;
   localparam int unsigned SUM_W = 45;
   localparam int unsigned PARTIALS = 4;
+
+  // Row path latencies in enabled cycles
+  localparam int unsigned FADD_LAT = 3;
+  localparam int unsigned MERGE_LAT = FADD_LAT + 1;
+  localparam int unsigned PARTIALS_LAT = MERGE_LAT + 1;
+  localparam int unsigned RECIP_LAT = 7;
+  localparam int unsigned ROWEND_LAT = 3 * MERGE_LAT + RECIP_LAT;
+
+  // Bounds of a maximum taken from an old FP32 statistic, +-2^23
+  localparam int signed M_LIMIT = 1 << 23;
+
+  // Canonical NaN of every statistic
+  localparam logic [31:0] SMX_QNAN = 32'h7FC0_0000;
 
   // Largest fixed-point score magnitude, 2^47 - 1 units of 2^-24
   localparam logic [Y_W-2:0] Y_MAX = '1;
@@ -58,6 +75,9 @@ package dv_smx_pkg;
     logic [POW_W-1:0]              sig;
     logic signed [POW_EXP_W-1:0]   exp;
   } dv_smx_pow_t;
+
+  // Empty pair (-Inf, +0), the identity of a merge
+  localparam dv_smx_pair_t SMX_PAIR_EMPTY = '{m: '{cls: SMX_NEG_INF, value: '0}, d: '0};
 
   // Row statistics that the output pass and the writes need
   typedef struct packed {

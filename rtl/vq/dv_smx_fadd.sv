@@ -1,0 +1,257 @@
+// Softmax FP32 add
+
+module dv_smx_fadd
+  import dv_smx_pkg::*;
+#(
+    parameter int unsigned TAG_W = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             enable,
+    input  logic             fadd_valid_f0,
+    input  logic [     31:0] fadd_a_f0,
+    input  logic [     31:0] fadd_b_f0,
+    input  logic [TAG_W-1:0] fadd_tag_f0,
+    output logic             fadd_valid_f3,
+    output logic [     31:0] fadd_sum_f3,
+    output logic [TAG_W-1:0] fadd_tag_f3
+);
+
+  localparam int unsigned FRAME_W = 27;
+  localparam int unsigned SHIFT_W = 5;
+
+  typedef enum logic [1:0] {
+    CLASS_FINITE = 2'd0,
+    CLASS_INF    = 2'd1,
+    CLASS_NAN    = 2'd2
+  } dv_fp_class_e;
+
+  typedef struct packed {
+    logic sign;
+    logic [7:0] exp;
+    logic [FRAME_W-1:0] frame;
+    logic nan;
+    logic infinite;
+  } dv_fp_operand_t;
+
+  // Count leading zeros of a frame, 27 when it is zero
+  function automatic logic [SHIFT_W-1:0] lead_zeros(logic [FRAME_W-1:0] value);
+    logic [31:0] word;
+    logic [SHIFT_W-1:0] count;
+    word = {value, 5'h1F};
+    count[4] = (word[31:16] == '0);
+    word = count[4] ? {word[15:0], 16'h0} : word;
+    count[3] = (word[31:24] == '0);
+    word = count[3] ? {word[23:0], 8'h0} : word;
+    count[2] = (word[31:28] == '0);
+    word = count[2] ? {word[27:0], 4'h0} : word;
+    count[1] = (word[31:30] == '0);
+    word = count[1] ? {word[29:0], 2'h0} : word;
+    count[0] = !word[31];
+    return count;
+  endfunction
+
+  // Shift right, gathering the lost bits into the bottom bit
+  function automatic logic [FRAME_W-1:0] align(logic [FRAME_W-1:0] value, logic [7:0] distance);
+    logic [FRAME_W-1:0] shifted;
+    logic               sticky;
+    if (distance > 8'(FRAME_W - 1)) begin
+      shifted = '0;
+      sticky  = (value != '0);
+    end else begin
+      shifted = value >> distance[SHIFT_W-1:0];
+      sticky  = ((value & ~({FRAME_W{1'b1}} << distance[SHIFT_W-1:0])) != '0);
+    end
+    return {shifted[FRAME_W-1:1], shifted[0] | sticky};
+  endfunction
+
+  // Unpack an FP32 value; a subnormal takes exponent 1
+  function automatic dv_fp_operand_t unpack(logic [31:0] value);
+    dv_fp_operand_t operand;
+    operand.sign = value[31];
+    operand.exp = (value[30:23] == '0) ? 8'd1 : value[30:23];
+    operand.frame = {(value[30:23] != '0), value[22:0], 3'b000};
+    operand.nan = (value[30:23] == 8'hFF) && (value[22:0] != '0);
+    operand.infinite = (value[30:23] == 8'hFF) && (value[22:0] == '0);
+    return operand;
+  endfunction
+
+  dv_fp_operand_t               a;
+  dv_fp_operand_t               b;
+  logic                         swap;
+  logic           [        7:0] a_ahead;
+  logic           [        7:0] b_ahead;
+  dv_fp_class_e                 class_f0;
+
+  logic                         valid_f1;
+  logic           [  TAG_W-1:0] tag_f1;
+  dv_fp_class_e                 class_f1;
+  logic                         inf_sign_f1;
+  logic                         greater_sign_f1;
+  logic                         lesser_sign_f1;
+  logic                         sub_f1;
+  logic           [        7:0] exp_f1;
+  logic           [FRAME_W-1:0] reach_f1;
+  logic           [FRAME_W-1:0] greater_f1;
+  logic           [FRAME_W-1:0] lesser_f1;
+
+  logic           [  FRAME_W:0] total;
+  logic           [  FRAME_W:0] forward;
+  logic           [  FRAME_W:0] backward;
+  logic           [  FRAME_W:0] magnitude;
+  logic                         sign;
+  logic           [SHIFT_W-1:0] zeros;
+
+  logic                         valid_f2;
+  logic           [  TAG_W-1:0] tag_f2;
+  dv_fp_class_e                 class_f2;
+  logic                         inf_sign_f2;
+  logic                         sign_f2;
+  logic                         zero_f2;
+  logic           [        7:0] exp_f2;
+  logic           [SHIFT_W-1:0] left_f2;
+  logic           [  FRAME_W:0] magnitude_f2;
+
+  logic           [FRAME_W-1:0] frame;
+  logic           [        7:0] exp_field;
+  logic           [       23:0] mant;
+  logic                         round_up;
+  logic           [       31:0] packed_sum;
+  logic           [       31:0] result;
+
+  assign a = unpack(fadd_a_f0);
+  assign b = unpack(fadd_b_f0);
+
+  // Order the operands by exponent
+  assign a_ahead = a.exp - b.exp;
+  assign b_ahead = b.exp - a.exp;
+  assign swap = (b.exp > a.exp);
+
+  always_comb begin
+    if (a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign))) begin
+      class_f0 = CLASS_NAN;
+    end else if (a.infinite || b.infinite) begin
+      class_f0 = CLASS_INF;
+    end else begin
+      class_f0 = CLASS_FINITE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f1 <= 1'b0;
+    end else if (enable) begin
+      valid_f1 <= fadd_valid_f0;
+    end
+  end
+
+  // Align the operand with the lower exponent. The reach mask marks the frame bits that a left
+  // shift can move to the top before the exponent reaches 1.
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      tag_f1          <= fadd_tag_f0;
+      class_f1        <= class_f0;
+      inf_sign_f1     <= a.infinite ? a.sign : b.sign;
+      greater_sign_f1 <= swap ? b.sign : a.sign;
+      lesser_sign_f1  <= swap ? a.sign : b.sign;
+      sub_f1          <= a.sign ^ b.sign;
+      exp_f1          <= swap ? b.exp : a.exp;
+      reach_f1        <= ~({FRAME_W{1'b1}} >> (swap ? b.exp : a.exp));
+      greater_f1      <= swap ? b.frame : a.frame;
+      lesser_f1       <= swap ? align(a.frame, b_ahead) : align(b.frame, a_ahead);
+    end
+  end
+
+  // Add or subtract. Only operands of equal exponent can leave a negative difference, and they
+  // were not shifted, so the reverse difference is exact.
+  assign total    = {1'b0, greater_f1} + {1'b0, lesser_f1};
+  assign forward  = {1'b0, greater_f1} - {1'b0, lesser_f1};
+  assign backward = {1'b0, lesser_f1} - {1'b0, greater_f1};
+
+  always_comb begin
+    if (!sub_f1) begin
+      magnitude = total;
+      sign      = greater_sign_f1;
+    end else if (forward[FRAME_W]) begin
+      magnitude = backward;
+      sign      = lesser_sign_f1;
+    end else begin
+      magnitude = forward;
+      sign      = greater_sign_f1;
+    end
+  end
+
+  assign zeros = lead_zeros(magnitude[FRAME_W-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f2 <= 1'b0;
+    end else if (enable) begin
+      valid_f2 <= valid_f1;
+    end
+  end
+
+  // Limit the left shift at the subnormal exponent. An exact zero is +0 unless both operands
+  // are -0.
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      tag_f2       <= tag_f1;
+      class_f2     <= class_f1;
+      inf_sign_f2  <= inf_sign_f1;
+      sign_f2      <= (magnitude == '0) ? (greater_sign_f1 && !sub_f1) : sign;
+      zero_f2      <= (magnitude == '0);
+      exp_f2       <= exp_f1;
+      left_f2      <= ((magnitude[FRAME_W-1:0] & reach_f1) == '0) ? SHIFT_W'(exp_f1 - 8'd1) : zeros;
+      magnitude_f2 <= magnitude;
+    end
+  end
+
+  // Normalize. The exponent field is one less than the exponent, because the leading one of
+  // the significand adds into it.
+  always_comb begin
+    if (magnitude_f2[FRAME_W]) begin
+      frame     = {magnitude_f2[FRAME_W:2], magnitude_f2[1] | magnitude_f2[0]};
+      exp_field = exp_f2;
+    end else begin
+      frame     = magnitude_f2[FRAME_W-1:0] << left_f2;
+      exp_field = exp_f2 - 8'd1 - 8'(left_f2);
+    end
+  end
+
+  // Round to nearest even and pack
+  assign mant       = frame[FRAME_W-1:3];
+  assign round_up   = frame[2] && ((frame[1:0] != '0) || mant[0]);
+  assign packed_sum = {1'b0, exp_field, 23'd0} + {8'd0, mant} + 32'(round_up);
+
+  always_comb begin
+    unique case (class_f2)
+      CLASS_NAN: result = SMX_QNAN;
+      CLASS_INF: result = {inf_sign_f2, 8'hFF, 23'd0};
+      default: begin
+        if (zero_f2) begin
+          result = {sign_f2, 31'd0};
+        end else if (packed_sum[31:23] >= 9'd255) begin
+          result = {sign_f2, 8'hFF, 23'd0};
+        end else begin
+          result = {sign_f2, packed_sum[30:0]};
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fadd_valid_f3 <= 1'b0;
+    end else if (enable) begin
+      fadd_valid_f3 <= valid_f2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      fadd_sum_f3 <= result;
+      fadd_tag_f3 <= tag_f2;
+    end
+  end
+
+endmodule
