@@ -1,8 +1,10 @@
 rtl/vq/dv_vq_pkg.sv
 rtl/vq/dv_smx_pkg.sv
+rtl/vq/dv_smx_recip_table.sv
 rtl/vq/dv_smx_fadd.sv
 rtl/vq/dv_smx_merge.sv
 rtl/vq/dv_smx_partials.sv
+rtl/vq/dv_smx_recip.sv
 rtl/vq/dv_vq_seq_col.sv
 rtl/vq/dv_vq_seq.sv
 rtl/vq/dv_vq_wr.sv
