@@ -5,6 +5,7 @@ rtl/vq/dv_smx_fadd.sv
 rtl/vq/dv_smx_merge.sv
 rtl/vq/dv_smx_partials.sv
 rtl/vq/dv_smx_recip.sv
+rtl/vq/dv_smx_rowend.sv
 rtl/vq/dv_vq_seq_col.sv
 rtl/vq/dv_vq_seq.sv
 rtl/vq/dv_vq_wr.sv
