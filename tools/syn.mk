@@ -20,7 +20,7 @@ commas = $(subst $(space),$(comma),$(strip $1))
 
 # Blocks: each top with the unit folder that holds it
 SYN_TABLE := dv_pe:pe dv_spm:spm dv_dma:dma dv_axi_mux:dma dv_vq:vq dv_array:array \
-  dv_cmd:cmd dv_regs:cmd dv_npu_top:top
+  dv_cmd:cmd dv_regs:cmd dv_smx_partials:vq dv_smx_rowend:vq dv_npu_top:top
 syn_unit = $(patsubst $1:%,%,$(filter $1:%,$(SYN_TABLE)))
 syn_exists = $(and $(wildcard rtl/$(call syn_unit,$1)/$(call syn_unit,$1).f), \
   $(shell grep -lE '^\s*module\s+$1\b' rtl/$(call syn_unit,$1)/*.sv 2>/dev/null))
@@ -36,7 +36,7 @@ dv_npu_top_SYN_PARAMS ?= TRAINING=1
 # meet it before layout buffers their high-fanout nets (see tools/syn.tcl).
 # Blocks that are laid out keep the full period and leave that to layout.
 SYN_NETLIST_AIM := 0.85
-$(foreach b,dv_npu_top dv_spm dv_dma dv_axi_mux dv_vq dv_cmd dv_regs,$(eval $b_SYN_AIM := $(SYN_NETLIST_AIM)))
+$(foreach b,dv_npu_top dv_spm dv_dma dv_axi_mux dv_vq dv_cmd dv_regs dv_smx_partials dv_smx_rowend,$(eval $b_SYN_AIM := $(SYN_NETLIST_AIM)))
 # The vector unit and the command processor are timed in their training build
 dv_vq_SYN_PARAMS := TRAINING=1
 dv_cmd_SYN_PARAMS := TRAINING=1
