@@ -5,6 +5,12 @@ rtl/vq/dv_smx_const.sv
 rtl/vq/dv_smx_score.sv
 rtl/vq/dv_smx_pow2.sv
 rtl/vq/dv_smx_path.sv
+rtl/vq/dv_smx_recip_table.sv
+rtl/vq/dv_smx_fadd.sv
+rtl/vq/dv_smx_merge.sv
+rtl/vq/dv_smx_partials.sv
+rtl/vq/dv_smx_recip.sv
+rtl/vq/dv_smx_rowend.sv
 rtl/vq/dv_vq_seq_col.sv
 rtl/vq/dv_vq_seq.sv
 rtl/vq/dv_vq_wr.sv
