@@ -42,7 +42,8 @@ module dv_smx
   localparam int unsigned RTAG_W = $bits(dv_smx_rtag_t);
   localparam int unsigned PTAG_W = $bits(dv_smx_ptag_t);
   localparam int unsigned TAG_CNT_W = $clog2(GROUP_DEPTH + 1);
-  localparam int unsigned DRAIN = PATH_LAT + PARTIALS_LAT + ROWEND_LAT + 4;
+  localparam int unsigned DRAIN = PATH_LAT + PARTIALS_LAT + ROWEND_LAT + 3;
+  localparam int unsigned CLOSE_AT = DRAIN - PATH_LAT - 1;
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
 
   // Descriptor
@@ -99,6 +100,9 @@ module dv_smx
   logic             [      PTAG_W-1:0] path_out_bits;
   dv_smx_ptag_t                        path_out_tag;
   logic                                chunk_take;
+  logic                                row_open_q;
+  logic                                row_close;
+  logic                                part_in_valid;
   logic                                out_take;
   logic                                out_fp32;
 
@@ -302,6 +306,19 @@ module dv_smx
 
   assign path_out_tag = dv_smx_ptag_t'(path_out_bits);
   assign chunk_take = path_out_valid && live && (path_out_tag.pass == SMX_PASS_STATS);
+
+  // An abort can cut a row short, so once the datapath has drained the open row is closed with an
+  // empty chunk, which leaves the partials between rows for the next descriptor
+  assign row_close = row_open_q && (drain_q == DRAIN_W'(CLOSE_AT));
+  assign part_in_valid = chunk_take || row_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_open_q <= 1'b0;
+    end else if (enable && part_in_valid) begin
+      row_open_q <= !row_close && !path_out_tag.row_last;
+    end
+  end
   assign out_take = path_out_valid && live && advance && (path_out_tag.pass == SMX_PASS_OUT);
 
   // Merge chunk pairs into the row's partials
@@ -311,10 +328,10 @@ module dv_smx
       .clk(clk),
       .rst_n(rst_n),
       .enable(enable),
-      .chunk_valid_c0(chunk_take),
-      .chunk_first_c0(path_out_tag.row_first),
-      .chunk_last_c0(path_out_tag.row_last),
-      .chunk_pair_c0(path_out_pair),
+      .chunk_valid_c0(part_in_valid),
+      .chunk_first_c0(path_out_tag.row_first && !row_close),
+      .chunk_last_c0(path_out_tag.row_last || row_close),
+      .chunk_pair_c0(row_close ? SMX_PAIR_EMPTY : path_out_pair),
       .chunk_tag_c0(path_out_tag.entry),
       .row_valid_c5(part_valid),
       .row_partials_c5(part_pairs),
