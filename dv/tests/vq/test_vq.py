@@ -7,6 +7,7 @@ import ml_dtypes
 import numpy as np
 
 from checks import gelu as gelu_check
+from checks import softmax as softmax_check
 from model import encode as enc
 from model.errors import ERR_FP_TRAP
 from vq_bench import Bench, apply_model, fill_fp32, written_bytes
@@ -719,23 +720,14 @@ def smx_read_fp32(spm, addr, pitch, rows, cols):
 
 
 def smx_accuracy(spm, desc, scores):
-    """Largest relative error of an init and norm FP32 SOFTMAX against the float64 softmax."""
-    got = smx_read_fp32(spm, desc.dst_addr, desc.dst_pitch, desc.rows, desc.cols).astype(np.float64)
-    scale = float(np.frombuffer(np.uint32(desc.scale).tobytes(), dtype=np.float32)[0])
-    y = scores.astype(np.float64) * scale
-    if desc.causal:
-        r = np.arange(desc.rows)[:, None]
-        c = np.arange(desc.cols)[None, :]
-        y = np.where(desc.k0 + c > desc.q0 + r, -np.inf, y)
-    top = y.max(axis=1, keepdims=True)
-    weights = np.exp(y - np.where(np.isfinite(top), top, 0.0))
-    total = weights.sum(axis=1, keepdims=True)
-    # A fully masked row writes +0
-    want = np.where(total > 0, weights / np.where(total > 0, total, 1.0), 0.0)
-    normal = np.abs(want) >= 2.0**-126
-    relative = np.where(normal, np.abs(got - want) / np.where(normal, want, 1.0), 0.0)
-    absolute = np.where(normal, 0.0, np.abs(got - want))
-    return relative.max(), absolute.max()
+    """Errors of an init and norm FP32 SOFTMAX against the float64 softmax, rows with a visible score."""
+    got = smx_read_fp32(spm, desc.dst_addr, desc.dst_pitch, desc.rows, desc.cols)
+    scale = float(np.uint32(desc.scale).view(np.float32))
+    r = np.arange(desc.rows)[:, None]
+    c = np.arange(desc.cols)[None, :]
+    masked = (desc.k0 + c > desc.q0 + r) if desc.causal else np.zeros(got.shape, dtype=bool)
+    visible = ~masked.all(axis=1)
+    return softmax_check.check_output(got[visible], scores[visible], scale, masked[visible])
 
 
 @cocotb.test()
@@ -748,19 +740,19 @@ async def softmax_fp32(dut):
               (40, 24), (2, 129)]
     worst = 0.0
     for i, (rows, cols) in enumerate(shapes):
-        init, norm, causal = int(i % 3 != 1), int(i % 2 == 0), int(i % 4 == 3)
+        init, norm, causal = int(i % 3 != 1), int(i % 2 == 0), int(i % 3 == 2)
         desc, _ = smx_layout(0x10000, rows, cols, init=init, norm=norm, causal=causal,
-                             q0=int(rng.integers(0, 40)), k0=int(rng.integers(0, 40)),
+                             q0=int(rng.integers(0, 40)) + cols // 2, k0=int(rng.integers(0, 40)),
                              scale=float(rng.choice([0.125, 1.0, 0.0883883])),
                              src_extra=int(rng.integers(0, 2)), dst_extra=int(rng.integers(0, 2)))
         scores = smx_fill(bench, rng, desc)
         await run_and_compare(dut, bench, [desc])
         note = ""
         if init and norm:
-            relative, absolute = smx_accuracy(bench.spm, desc, scores)
-            worst = max(worst, relative)
-            note = f", largest relative error {relative:.2e} against float64"
-            assert relative <= 2.0**-16 and absolute <= 2.0**-149, "SOFTMAX output outside 2^-16"
+            errors = smx_accuracy(bench.spm, desc, scores)
+            worst = max(worst, errors.relative)
+            note = f", largest relative error {errors.relative:.2e} against float64"
+            assert errors.failures == 0, f"SOFTMAX output outside the accuracy limits: {errors}"
         log(dut, f"SOFTMAX FP32 {rows}x{cols} init {init} norm {norm} causal {causal}: matches the "
                  f"model{note}")
     log(dut, f"largest relative error of the normalized results: {worst:.2e} (limit 2^-16)")
