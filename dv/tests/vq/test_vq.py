@@ -877,6 +877,15 @@ async def softmax_stream(dut):
             desc = quant_desc(fmt, rows, cols, base, base + 0x8000, base + 0xC000)
             fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
         descs.append(desc)
+
+    # Many groups of short rows, so that the statistics entries are refilled under stalls
+    for base, rows, cols, fmt in ((0xF0000, 100, 20, SMX_FP32), (0xF8000, 70, 3, 5)):
+        desc, end = smx_layout(base, rows, cols, fmt=fmt, init=0, norm=1, causal=1, q0=5)
+        assert end <= base + 0x8000
+        if fmt == SMX_FP32:
+            desc.dst_addr = desc.src_addr
+        smx_fill(bench, rng, desc)
+        descs.append(desc)
     await run_and_compare(dut, bench, descs, training=bool(TRAINING), seed=0x50F7)
     log(dut, f"{len(descs)} VEC, SOFTMAX and QUANT descriptors in turn: match the model in "
              f"{bench.cycle} cycles, {bench.reads_checked} word reads inside the read footprints")
