@@ -671,6 +671,7 @@ def smx_layout(base, rows, cols, fmt=SMX_FP32, src_extra=0, dst_extra=0, scale_e
     addr += 4 * enc.stats_vector_bytes(rows)
     assert addr <= SPM_SIZE, "SOFTMAX test layout past the scratchpad"
     fields.setdefault("scale", 0.125)
+    fields.setdefault("flag_mode", 1)
     desc = enc.softmax_descriptor(rows, cols, src, dst, stats, fmt=fmt, src_pitch=src_pitch,
                                   dst_pitch=dst_pitch, scale_addr=scale_addr, scale_pitch=scale_pitch,
                                   **fields)
@@ -737,7 +738,7 @@ async def softmax_fp32(dut):
     await bench.start()
     rng = np.random.default_rng(81)
     shapes = [(1, 1), (3, 7), (5, 16), (17, 17), (9, 33), (20, 64), (33, 100), (4, 255), (6, 300),
-              (40, 24), (2, 129)]
+              (40, 24), (2, 129), (90, 16), (200, 8)]
     worst = 0.0
     for i, (rows, cols) in enumerate(shapes):
         init, norm, causal = int(i % 3 != 1), int(i % 2 == 0), int(i % 3 == 2)
@@ -879,9 +880,10 @@ async def softmax_stream(dut):
         descs.append(desc)
 
     # Many groups of short rows, so that the statistics entries are refilled under stalls
-    for base, rows, cols, fmt in ((0xF0000, 100, 20, SMX_FP32), (0xF8000, 70, 3, 5)):
+    for base, rows, cols, fmt in ((0xF0000, 100, 20, SMX_FP32), (0xF8000, 70, 3, 5),
+                                  (0xFB000, 90, 16, SMX_FP32)):
         desc, end = smx_layout(base, rows, cols, fmt=fmt, init=0, norm=1, causal=1, q0=5)
-        assert end <= base + 0x8000
+        assert end <= min(base + 0x8000, SPM_SIZE)
         if fmt == SMX_FP32:
             desc.dst_addr = desc.src_addr
         smx_fill(bench, rng, desc)
