@@ -321,11 +321,13 @@ first, and each output group is then followed by the statistics of the
 group two ahead. A row's statistics are ready before its output pass
 starts when each row holds two chunks or more (17 scores or more), so the
 row end latency is hidden. With one chunk per row, the first and the last
-output group wait for their statistics. The engine keeps the statistics of
-32 rows, reads the old ``M`` and ``d`` of 8 rows in one word each, and
-writes each vector 8 rows to a word once those rows are done. An MX row of
-an odd number of chunks takes one more cycle in the output pass for the
-+0 half block that ends it.
+output group wait for their statistics, and with FP32 results a statistics
+group can also wait until the statistics words of the group two back are
+written, because the results then hold both write ports for half of the
+cycles. The engine keeps the statistics of 32 rows, reads the old ``M`` and
+``d`` of 8 rows in one word each, and writes each vector 8 rows to a word
+once those rows are done. An MX row of an odd number of chunks takes one
+more cycle in the output pass for the +0 half block that ends it.
 
 =================================================== ========== ==========
 SOFTMAX, MXFP8 E4M3 output                          Ideal      Limit
