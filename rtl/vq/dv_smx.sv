@@ -446,7 +446,7 @@ module dv_smx
   assign fp_wr0_valid = out_take && out_fp32 && path_out_tag.lanes[0];
   assign fp_wr1_valid = out_take && out_fp32 && path_out_tag.lanes[8];
 
-  // MX results go through the quantizer's row path; lanes past the last column are +0
+  // Send MX results through the quantizer's row path, with +0 past the last column
   assign quant_valid_s0 = path_out_valid && live && !out_fp32 &&
       (path_out_tag.pass == SMX_PASS_OUT);
 

@@ -100,7 +100,7 @@ module dv_smx_seq
   assign old_load = (pass_q == SMX_PASS_STATS) && (chunk_q == '0) && (row[2:0] == 3'd0) &&
       !desc.init;
 
-  // Choose the next phase: statistics up to two groups ahead of the output
+  // Keep the statistics pass up to two groups ahead of the output pass
   assign rows_total = {1'b0, desc.rows};
   assign stats_next = {1'b0, stats_row_q} + (SMX_ROW_W + 1)'(pass_q == SMX_PASS_STATS);
   assign out_next = {1'b0, out_row_q} + (SMX_ROW_W + 1)'(pass_q == SMX_PASS_OUT);

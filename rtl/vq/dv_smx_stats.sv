@@ -45,7 +45,7 @@ module dv_smx_stats
   localparam int unsigned SLOT_W = $clog2(WORD_SLOTS);
   localparam int unsigned WORD_W = SMX_ROW_W - 2;
 
-  // Entries: the four statistics, the maximum in its integer form and the NaN mark
+  // Four statistics, the integer maximum and the NaN mark of each row
   logic        [           31:0] stat_q        [SMX_ENTRIES] [SMX_STATS];
   dv_smx_max_t                   max_q         [SMX_ENTRIES];
   logic        [SMX_ENTRIES-1:0] nan_q;
