@@ -60,6 +60,7 @@ module dv_cmd_decode_check
     slot.wr = wr;
     slot.mem = mem;
     slot.pair = 1'b0;
+    slot.last_row = 1'b0;
     slot.base = base;
     slot.count = count;
     slot.stride = stride;
@@ -92,6 +93,7 @@ module dv_cmd_decode_check
     dv_desc_conv_t conv;
     dv_desc_vec_t vec;
     dv_desc_quant_t quant;
+    dv_desc_softmax_t smx;
     logic hdr_reserved;
     logic hdr_signal;
     logic is_load;
@@ -105,6 +107,11 @@ module dv_cmd_decode_check
     logic [15:0] quant_elems;
     logic [SLOT_TAIL_W-1:0] vec_row_bytes;
     logic [SLOT_TAIL_W-1:0] quant_blocks;
+    logic [SLOT_TAIL_W-1:0] stats_words;
+    logic [SLOT_TAIL_W-1:0] smx_row_bytes;
+    logic [SLOT_TAIL_W-1:0] smx_dst_bytes;
+    logic [SLOT_TAIL_W-1:0] smx_blocks;
+    logic smx_mx;
     logic [JOB_LENGTH_W-1:0] ring_entries;
 
     hdr = dv_desc_hdr_t'(desc_s1[31:0]);
@@ -116,6 +123,7 @@ module dv_cmd_decode_check
     conv = dv_desc_conv_t'(desc_s1);
     vec = dv_desc_vec_t'(desc_s1);
     quant = dv_desc_quant_t'(desc_s1);
+    smx = dv_desc_softmax_t'(desc_s1);
     hdr_reserved = (hdr.reserved != '0) || (hdr.reserved_sem != '0);
     hdr_signal = hdr.signal_en || (hdr.signal_sem != '0);
     is_load = (hdr.opcode == OP_DMA_LD);
@@ -129,6 +137,13 @@ module dv_cmd_decode_check
     quant_elems = quant.axis ? quant.rows : quant.cols;
     vec_row_bytes = SLOT_TAIL_W'({vec.cols, 2'b00});
     quant_blocks = (SLOT_TAIL_W'(quant_elems) + SLOT_TAIL_W'(31)) >> 5;
+
+    // One statistics vector in 32-byte words; rows has the same place in VEC and SOFTMAX
+    stats_words = (SLOT_TAIL_W'(smx.rows) + SLOT_TAIL_W'(7)) >> 3;
+    smx_mx = (smx.fmt != FMT_FP32);
+    smx_row_bytes = SLOT_TAIL_W'({smx.cols, 2'b00});
+    smx_blocks = (SLOT_TAIL_W'(smx.cols) + SLOT_TAIL_W'(31)) >> 5;
+    smx_dst_bytes = smx_mx ? dv_cmd_pack_bytes(smx.cols, smx.fmt) : smx_row_bytes;
     ring_entries = JOB_LENGTH_W'(1) << regs_dec_ring_log2;
 
     info_next_s2 = '0;
@@ -365,15 +380,18 @@ module dv_cmd_decode_check
             (vec.reserved_src_pitch != '0) || (vec.reserved_bias != '0) ||
             (vec.reserved_scale != '0) || (vec.reserved_res != '0) ||
             (vec.reserved_dst != '0) || (vec.reserved_src != '0) ||
-            (vec.reserved_mode != '0) || (vec.reserved_ops != '0);
+            (vec.reserved_mode != '0) || (vec.reserved_ops != '0) ||
+            (vec.reserved_stats != '0);
         info_next_s2.chk.field = (vec.rows == '0) || (vec.cols == '0) ||
-            (vec.ops.relu && vec.ops.gelu) || (vec.flag_mode == dv_flag_mode_e'(2'd3)) ||
+            (vec.ops.relu && vec.ops.gelu) || (vec.rowscale == dv_rowscale_e'(2'd3)) ||
+            (vec.flag_mode == dv_flag_mode_e'(2'd3)) ||
             ((vec.rows > 16'd1) && (22'(vec.dst_pitch) < {4'd0, vec.cols, 2'b00}));
         info_next_s2.chk.align = (vec.src_addr[4:0] != '0) || (vec.dst_addr[4:0] != '0) ||
             (vec.src_pitch[4:0] != '0) || (vec.dst_pitch[4:0] != '0) ||
             (vec.ops.scale && (vec.scale_addr[4:0] != '0)) ||
             (vec.ops.bias && (vec.bias_addr[4:0] != '0)) ||
-            (vec.ops.residual && ((vec.res_addr[4:0] != '0) || (vec.res_pitch[4:0] != '0)));
+            (vec.ops.residual && ((vec.res_addr[4:0] != '0) || (vec.res_pitch[4:0] != '0))) ||
+            ((vec.rowscale != ROWSCALE_NONE) && (vec.stats_addr[4:0] != '0));
         slot_next_s2[0] = dv_cmd_slot(1'b1, 1'b0, 1'b0, 64'(vec.src_addr), vec.rows - 1'b1,
                                       32'(vec.src_pitch), vec_row_bytes);
         slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b1, 1'b0, 64'(vec.dst_addr), vec.rows - 1'b1,
@@ -391,6 +409,20 @@ module dv_cmd_decode_check
             dv_cmd_slot(vec.ops.scale, 1'b0, 1'b0, 64'(vec.scale_addr), '0, '0, vec_row_bytes);
         slot_next_s2[4] =
             dv_cmd_slot(vec.ops.bias, 1'b0, 1'b0, 64'(vec.bias_addr), '0, '0, vec_row_bytes);
+
+        // The row factors are the last of two (alpha) or three (recip) vectors of the statistics
+        slot_next_s2[LAST_ROW_SLOT] = dv_cmd_slot(
+          vec.rowscale != ROWSCALE_NONE,
+          1'b0,
+          1'b0,
+          64'(vec.stats_addr),
+          (vec.rowscale == ROWSCALE_RECIP) ? 16'd3 : 16'd2,
+          32'(stats_words << 5),
+          SLOT_TAIL_W'({
+            vec.rows, 2'b00
+          })
+        );
+        slot_next_s2[LAST_ROW_SLOT].last_row = 1'b1;
       end
 
       OP_QUANT: begin
@@ -441,6 +473,37 @@ module dv_cmd_decode_check
           32'(quant.scale_pitch),
           quant_blocks
         );
+      end
+
+      OP_SOFTMAX: begin
+        info_next_s2.desc_class = CLASS_ENGINE;
+        info_next_s2.target = QUEUE_VQ;
+        info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (smx.reserved != '0) ||
+            (smx.reserved_stats != '0) || (smx.reserved_scale_pitch != '0) ||
+            (smx.reserved_dst_pitch != '0) || (smx.reserved_src_pitch != '0) ||
+            (smx.reserved_scale != '0) || (smx.reserved_dst != '0) ||
+            (smx.reserved_src != '0) || (smx.reserved_mode != '0) ||
+            (smx.reserved_flags != '0) || (smx.reserved_round != '0) || smx.reserved_fmt;
+        info_next_s2.chk.training = !TRAINING && (smx.round == ROUND_SR);
+        info_next_s2.chk.format = (smx.fmt == FMT_BF16) || (smx.fmt > FMT_FP32);
+        info_next_s2.chk.field = (smx.rows == '0) || (smx.cols == '0) ||
+            (smx.flag_mode == dv_flag_mode_e'(2'd3)) || (smx.scale[30:23] == 8'hFF) ||
+            ((smx.rows > 16'd1) && ((SLOT_TAIL_W'(smx.dst_pitch) < smx_dst_bytes) ||
+            (smx_mx && (SLOT_TAIL_W'(smx.scale_pitch) < smx_blocks))));
+        info_next_s2.chk.align = (smx.src_addr[4:0] != '0) || (smx.src_pitch[4:0] != '0) ||
+            (smx.dst_addr[4:0] != '0) || (smx.dst_pitch[4:0] != '0) ||
+            (smx.stats_addr[4:0] != '0);
+        info_next_s2.stats = 1'b1;
+        slot_next_s2[0] = dv_cmd_slot(1'b1, 1'b0, 1'b0, 64'(smx.src_addr), smx.rows - 1'b1,
+                                      32'(smx.src_pitch), smx_row_bytes);
+        slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b1, 1'b0, 64'(smx.dst_addr), smx.rows - 1'b1,
+                                      32'(smx.dst_pitch), smx_dst_bytes);
+        slot_next_s2[2] = dv_cmd_slot(1'b0, smx_mx, 1'b0, 64'(smx.scale_addr), smx.rows - 1'b1,
+                                      32'(smx.scale_pitch), smx_blocks);
+
+        // The statistics are read and written, also with init
+        slot_next_s2[STATS_SLOT] =
+            dv_cmd_slot(1'b1, 1'b1, 1'b0, 64'(smx.stats_addr), '0, '0, stats_words << 7);
       end
 
       default: begin

@@ -62,6 +62,13 @@ module dv_cmd_decode_result
     return result;
   endfunction
 
+  // Two scratchpad ranges share a byte
+  function automatic logic dv_cmd_overlap(
+      input logic [SPM_ADDR_W-1:0] a_lo, input logic [SPM_ADDR_W-1:0] a_hi,
+      input logic [SPM_ADDR_W-1:0] b_lo, input logic [SPM_ADDR_W-1:0] b_hi);
+    return (a_lo <= b_hi) && (b_lo <= a_hi);
+  endfunction
+
   // Slot ranges first, then the convolution input ranges
   dv_cmd_range_t [RANGES-1:0] ranges;
 
@@ -74,6 +81,7 @@ module dv_cmd_decode_result
     logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_lo;
     logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_hi;
     logic plane_bad;
+    logic stats_bad;
     dv_cmd_chk_t chk;
     dv_footprint_t fp;
 
@@ -89,6 +97,21 @@ module dv_cmd_decode_result
       end
     end
     plane_bad = info_s8.plane.en && ((SLOT_PROD_W + 1)'(info_s8.plane.stride) < row_ext_s8);
+
+    // Softmax statistics against the scores, elements and scales; a range past the top has
+    // already failed its bound, so the low bits suffice
+    stats_bad = 1'b0;
+    for (int k = 0; k < STATS_SLOT; k++) begin
+      if (range_s8[k].rd || range_s8[k].wr) begin
+        stats_bad = stats_bad || dv_cmd_overlap(
+          range_s8[STATS_SLOT].base[SPM_ADDR_W-1:0],
+          range_s8[STATS_SLOT].hi[SPM_ADDR_W-1:0],
+          range_s8[k].base[SPM_ADDR_W-1:0],
+          range_s8[k].hi[SPM_ADDR_W-1:0]
+        );
+      end
+    end
+    stats_bad = stats_bad && info_s8.stats;
 
     // Union of the scratchpad ranges on each side
     fp = '0;
@@ -130,7 +153,7 @@ module dv_cmd_decode_result
     end
 
     chk = info_s8.chk;
-    chk.field = chk.field || bound_bad || plane_bad;
+    chk.field = chk.field || bound_bad || plane_bad || stats_bad;
 
     entry_next_s9.desc = info_s8.desc;
     entry_next_s9.ring_index = info_s8.ring_index;

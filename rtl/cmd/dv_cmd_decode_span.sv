@@ -47,6 +47,7 @@ module dv_cmd_decode_span
     logic                  wr;
     logic                  mem;
     logic                  pair;
+    logic                  last_row;
     logic [AXI_ADDR_W-1:0] base;
   } dv_cmd_slot_head_t;
 
@@ -92,14 +93,20 @@ module dv_cmd_decode_span
   // Stage 8: last byte
   logic [SLOTS-1:0][SLOT_HI_W-1:0] hi_s8;
 
+  // Stages 6 to 8: start of the last row of a scratchpad slot
+  logic [SPM_ADDR_W-1:0] last_start_s6;
+  logic [SPM_ADDR_W-1:0] last_start_s7;
+  logic [SPM_ADDR_W-1:0] last_start_s8;
+
   // Stage 3
   always_ff @(posedge clk) begin
     if (load_s3) begin
       for (int k = 0; k < SLOTS; k++) begin
-        head_s3[k].rd   <= slot_s2[k].rd;
-        head_s3[k].wr   <= slot_s2[k].wr;
-        head_s3[k].mem  <= slot_s2[k].mem;
+        head_s3[k].rd <= slot_s2[k].rd;
+        head_s3[k].wr <= slot_s2[k].wr;
+        head_s3[k].mem <= slot_s2[k].mem;
         head_s3[k].pair <= slot_s2[k].pair;
+        head_s3[k].last_row <= slot_s2[k].last_row;
         head_s3[k].base <= slot_s2[k].base;
         for (int b = 0; b < STRIDE_BYTES; b++) begin
           part_s3[k][b] <= PART_W'(slot_s2[k].count) * PART_W'(slot_s2[k].stride[8*b+:8]);
@@ -160,8 +167,12 @@ module dv_cmd_decode_span
         prod_hi_s6[k] <= prod_s5[k][SLOT_PROD_W-1:WORD_W];
         paired_hi_s6[k] <= paired_s5[k][SLOT_PROD_W-1:WORD_W];
       end
-      row_ext_lo_s6  <= (WORD_W + 1)'(row_prod_s5[WORD_W-1:0]) + (WORD_W + 1)'(plane_bytes_s5);
+      row_ext_lo_s6 <= (WORD_W + 1)'(row_prod_s5[WORD_W-1:0]) + (WORD_W + 1)'(plane_bytes_s5);
       row_prod_hi_s6 <= row_prod_s5[SLOT_PROD_W-1:WORD_W];
+
+      // A start past the scratchpad wraps here, but the last byte is then out of bounds
+      last_start_s6 <= head_s5[LAST_ROW_SLOT].base[SPM_ADDR_W-1:0] +
+          prod_s5[LAST_ROW_SLOT][SPM_ADDR_W-1:0];
     end
   end
 
@@ -183,6 +194,7 @@ module dv_cmd_decode_span
       row_ext_s7 <= {
         EXT_HI_W'(row_prod_hi_s6) + EXT_HI_W'(row_ext_lo_s6[WORD_W]), row_ext_lo_s6[WORD_W-1:0]
       };
+      last_start_s7 <= last_start_s6;
     end
   end
 
@@ -191,6 +203,7 @@ module dv_cmd_decode_span
     if (load_s8) begin
       head_s8 <= head_s7;
       row_ext_s8 <= row_ext_s7;
+      last_start_s8 <= last_start_s7;
       for (int k = 0; k < SLOTS; k++) begin
         hi_s8[k] <= {
           TOP_W'(base_hi_s7[k]) + TOP_W'(span_hi_s7[k]) + TOP_W'(end_lo_s7[k][WORD_W]),
@@ -201,11 +214,15 @@ module dv_cmd_decode_span
   end
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_range
-    assign range_s8[k].rd   = head_s8[k].rd;
-    assign range_s8[k].wr   = head_s8[k].wr;
-    assign range_s8[k].mem  = head_s8[k].mem;
-    assign range_s8[k].base = head_s8[k].base;
-    assign range_s8[k].hi   = hi_s8[k];
+    assign range_s8[k].rd  = head_s8[k].rd;
+    assign range_s8[k].wr  = head_s8[k].wr;
+    assign range_s8[k].mem = head_s8[k].mem;
+    if (k == LAST_ROW_SLOT) begin : g_last_row
+      assign range_s8[k].base = head_s8[k].last_row ? AXI_ADDR_W'(last_start_s8) : head_s8[k].base;
+    end else begin : g_base
+      assign range_s8[k].base = head_s8[k].base;
+    end
+    assign range_s8[k].hi = hi_s8[k];
   end
 
 endmodule

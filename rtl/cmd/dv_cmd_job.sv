@@ -339,7 +339,7 @@ module dv_cmd_job
     job_queue_meta.footprint = dec_job_entry.footprint;
   end
 
-  // VEC keeps its flag mode in word 1 bits [10:9], QUANT in bits [9:8]
+  // VEC keeps its flag mode in word 1 bits [10:9], QUANT and SOFTMAX in bits [9:8]
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic dv_cmd_vq_flag_mode(input dv_desc_t desc);
     dv_desc_vec_t   vec;

@@ -30,6 +30,8 @@ package dv_cmd_pkg;
   localparam int unsigned SLOT_SPAN_W = 53;
   localparam int unsigned PIXEL_SLOT = 4;
   localparam int unsigned PARTIAL_SLOT = 5;
+  localparam int unsigned LAST_ROW_SLOT = 5;
+  localparam int unsigned STATS_SLOT = 3;
   localparam int unsigned INPUT_RANGES = 2;
 
   // Bytes of one convolution pixel or tap as read, in whole 32-byte words
@@ -53,12 +55,14 @@ package dv_cmd_pkg;
     CLASS_BAD    = 3'd4
   } dv_cmd_class_e;
 
-  // One footprint slot: base + count * stride + tail - 1
+  // One footprint slot: base + count * stride + tail - 1, from base or, with last_row, from
+  // the start of the last row
   typedef struct packed {
     logic                     rd;
     logic                     wr;
     logic                     mem;
     logic                     pair;
+    logic                     last_row;
     logic [AXI_ADDR_W-1:0]    base;
     logic [SLOT_COUNT_W-1:0]  count;
     logic [SLOT_STRIDE_W-1:0] stride;
@@ -93,6 +97,7 @@ package dv_cmd_pkg;
     dv_queue_e             target;
     dv_cmd_chk_t           chk;
     logic                  pixels;
+    logic                  stats;
     dv_cmd_plane_chk_t     plane;
   } dv_cmd_info_t;
 

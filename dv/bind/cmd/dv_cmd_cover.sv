@@ -40,6 +40,7 @@ module dv_cmd_cover
       bins dwconv = {OP_DWCONV};
       bins vec = {OP_VEC};
       bins quant = {OP_QUANT};
+      bins softmax = {OP_SOFTMAX};
     }
   endgroup
 
