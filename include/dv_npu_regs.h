@@ -54,8 +54,8 @@
 #define DV_NPU_ARRAY_STEPS_HI_ACCESS  "RW"
 
 /* Reset values; BUILD is shown for the shipped inference build */
-#define DV_NPU_ID_RESET               0x44560100u
-#define DV_NPU_BUILD_RESET            0x20081000u
+#define DV_NPU_ID_RESET               0x44560101u
+#define DV_NPU_BUILD_RESET            0x20081002u
 #define DV_NPU_CONTROL_RESET          0x00000000u
 #define DV_NPU_STATUS_RESET           0x00000001u
 #define DV_NPU_RING_BASE_LO_RESET     0x00000000u
@@ -81,6 +81,8 @@
 /* Field shift and mask pairs */
 #define DV_NPU_BUILD_TRAINING_SHIFT      0
 #define DV_NPU_BUILD_TRAINING_MASK       0x00000001u
+#define DV_NPU_BUILD_SOFTMAX_SHIFT       1
+#define DV_NPU_BUILD_SOFTMAX_MASK        0x00000002u
 #define DV_NPU_BUILD_ROWS_SHIFT          8
 #define DV_NPU_BUILD_ROWS_MASK           0x0000FF00u
 #define DV_NPU_BUILD_COLS_SHIFT          16
@@ -373,6 +375,9 @@
 #define DV_NPU_DESC_VEC_OPS_WORD                 1
 #define DV_NPU_DESC_VEC_OPS_SHIFT                0
 #define DV_NPU_DESC_VEC_OPS_MASK                 0x0000001Fu
+#define DV_NPU_DESC_VEC_ROWSCALE_WORD            1
+#define DV_NPU_DESC_VEC_ROWSCALE_SHIFT           5
+#define DV_NPU_DESC_VEC_ROWSCALE_MASK            0x00000060u
 #define DV_NPU_DESC_VEC_FLAG_MODE_WORD           1
 #define DV_NPU_DESC_VEC_FLAG_MODE_SHIFT          9
 #define DV_NPU_DESC_VEC_FLAG_MODE_MASK           0x00000600u
@@ -406,6 +411,9 @@
 #define DV_NPU_DESC_VEC_RES_PITCH_WORD           10
 #define DV_NPU_DESC_VEC_RES_PITCH_SHIFT          0
 #define DV_NPU_DESC_VEC_RES_PITCH_MASK           0x000FFFFFu
+#define DV_NPU_DESC_VEC_STATS_ADDR_WORD          11
+#define DV_NPU_DESC_VEC_STATS_ADDR_SHIFT         0
+#define DV_NPU_DESC_VEC_STATS_ADDR_MASK          0x000FFFFFu
 
 #define DV_NPU_DESC_QUANT_FMT_WORD               1
 #define DV_NPU_DESC_QUANT_FMT_SHIFT              0
@@ -444,6 +452,61 @@
 #define DV_NPU_DESC_QUANT_SCALE_PITCH_SHIFT      0
 #define DV_NPU_DESC_QUANT_SCALE_PITCH_MASK       0x000FFFFFu
 
+#define DV_NPU_DESC_SOFTMAX_FMT_WORD             1
+#define DV_NPU_DESC_SOFTMAX_FMT_SHIFT            0
+#define DV_NPU_DESC_SOFTMAX_FMT_MASK             0x0000000Fu
+#define DV_NPU_DESC_SOFTMAX_ROUND_WORD           1
+#define DV_NPU_DESC_SOFTMAX_ROUND_SHIFT          5
+#define DV_NPU_DESC_SOFTMAX_ROUND_MASK           0x00000020u
+#define DV_NPU_DESC_SOFTMAX_FLAG_MODE_WORD       1
+#define DV_NPU_DESC_SOFTMAX_FLAG_MODE_SHIFT      8
+#define DV_NPU_DESC_SOFTMAX_FLAG_MODE_MASK       0x00000300u
+#define DV_NPU_DESC_SOFTMAX_INIT_WORD            1
+#define DV_NPU_DESC_SOFTMAX_INIT_SHIFT           12
+#define DV_NPU_DESC_SOFTMAX_INIT_MASK            0x00001000u
+#define DV_NPU_DESC_SOFTMAX_NORM_WORD            1
+#define DV_NPU_DESC_SOFTMAX_NORM_SHIFT           13
+#define DV_NPU_DESC_SOFTMAX_NORM_MASK            0x00002000u
+#define DV_NPU_DESC_SOFTMAX_CAUSAL_WORD          1
+#define DV_NPU_DESC_SOFTMAX_CAUSAL_SHIFT         14
+#define DV_NPU_DESC_SOFTMAX_CAUSAL_MASK          0x00004000u
+#define DV_NPU_DESC_SOFTMAX_ROWS_WORD            2
+#define DV_NPU_DESC_SOFTMAX_ROWS_SHIFT           0
+#define DV_NPU_DESC_SOFTMAX_ROWS_MASK            0x0000FFFFu
+#define DV_NPU_DESC_SOFTMAX_COLS_WORD            2
+#define DV_NPU_DESC_SOFTMAX_COLS_SHIFT           16
+#define DV_NPU_DESC_SOFTMAX_COLS_MASK            0xFFFF0000u
+#define DV_NPU_DESC_SOFTMAX_SRC_ADDR_WORD        3
+#define DV_NPU_DESC_SOFTMAX_SRC_ADDR_SHIFT       0
+#define DV_NPU_DESC_SOFTMAX_SRC_ADDR_MASK        0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_DST_ADDR_WORD        4
+#define DV_NPU_DESC_SOFTMAX_DST_ADDR_SHIFT       0
+#define DV_NPU_DESC_SOFTMAX_DST_ADDR_MASK        0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_SCALE_ADDR_WORD      5
+#define DV_NPU_DESC_SOFTMAX_SCALE_ADDR_SHIFT     0
+#define DV_NPU_DESC_SOFTMAX_SCALE_ADDR_MASK      0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_SRC_PITCH_WORD       6
+#define DV_NPU_DESC_SOFTMAX_SRC_PITCH_SHIFT      0
+#define DV_NPU_DESC_SOFTMAX_SRC_PITCH_MASK       0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_DST_PITCH_WORD       7
+#define DV_NPU_DESC_SOFTMAX_DST_PITCH_SHIFT      0
+#define DV_NPU_DESC_SOFTMAX_DST_PITCH_MASK       0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_SCALE_PITCH_WORD     8
+#define DV_NPU_DESC_SOFTMAX_SCALE_PITCH_SHIFT    0
+#define DV_NPU_DESC_SOFTMAX_SCALE_PITCH_MASK     0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_STATS_ADDR_WORD      9
+#define DV_NPU_DESC_SOFTMAX_STATS_ADDR_SHIFT     0
+#define DV_NPU_DESC_SOFTMAX_STATS_ADDR_MASK      0x000FFFFFu
+#define DV_NPU_DESC_SOFTMAX_SCALE_WORD           10
+#define DV_NPU_DESC_SOFTMAX_SCALE_SHIFT          0
+#define DV_NPU_DESC_SOFTMAX_SCALE_MASK           0xFFFFFFFFu
+#define DV_NPU_DESC_SOFTMAX_Q0_WORD              11
+#define DV_NPU_DESC_SOFTMAX_Q0_SHIFT             0
+#define DV_NPU_DESC_SOFTMAX_Q0_MASK              0x0000FFFFu
+#define DV_NPU_DESC_SOFTMAX_K0_WORD              11
+#define DV_NPU_DESC_SOFTMAX_K0_SHIFT             16
+#define DV_NPU_DESC_SOFTMAX_K0_MASK              0xFFFF0000u
+
 /* Descriptor opcodes */
 #define DV_NPU_OP_JOB                            0x01u
 #define DV_NPU_OP_SIGNAL                         0x02u
@@ -455,6 +518,7 @@
 #define DV_NPU_OP_DWCONV                         0x22u
 #define DV_NPU_OP_VEC                            0x30u
 #define DV_NPU_OP_QUANT                          0x31u
+#define DV_NPU_OP_SOFTMAX                        0x32u
 
 /* Element format codes */
 #define DV_NPU_FMT_MXINT8                        0x00u

@@ -47,7 +47,8 @@ REGS = {
     "ARRAY_STEPS_LO": 0x068,
     "ARRAY_STEPS_HI": 0x06C,
 }
-ID_VALUE = 0x44560100
+ID_VALUE = 0x44560101
+BUILD_SOFTMAX = 0x2
 
 # Registers compared with the model after a ring
 COMPARED_REGS = ("STATUS", "HEAD", "IRQ_STATUS", "ERR_CODE", "ERR_JOB", "ERR_ADDR_LO", "ERR_ADDR_HI", "JOBS_DONE", "JOBS_ABORTED",
