@@ -19,26 +19,49 @@ module dv_vec
     output logic                    vec_quant_clear
 );
 
-  localparam int unsigned DEPTH = VEC_DEPTH;
-  localparam int unsigned EARLY = VEC_DEPTH - QUANT_OUT_MIN;
+  localparam int unsigned FRONT = ROWSCALE_DEPTH;
+  localparam int unsigned DEPTH = VEC_DEPTH + ROWSCALE_DEPTH;
+  localparam int unsigned EARLY = DEPTH - QUANT_OUT_MIN;
+  localparam int unsigned FACTORS = 32;
+  localparam int unsigned WORD_FACTORS = 8;
 
   // Scale and bias of the current stripe
-  logic        [              31:0] stripe_scale_q[LANES];
-  logic        [              31:0] stripe_bias_q [LANES];
+  logic        [              31:0] stripe_scale_q[  LANES];
+  logic        [              31:0] stripe_bias_q [  LANES];
 
-  // Row entering the lanes
-  logic        [              31:0] x_v0          [LANES];
-  logic        [              31:0] res_v0        [LANES];
-  logic        [              31:0] scale_v0      [LANES];
-  logic        [              31:0] bias_v0       [LANES];
+  // Row factors of up to 32 rows
+  logic        [              31:0] factor_q      [FACTORS];
+  logic        [              31:0] factor_s0;
+
+  // Entry: a row with the row scale enters at stage 0, any other row at stage FRONT unless
+  // rows of the stages before it would then come out behind it
+  logic                             long_s0;
+  logic                             enter_long;
+  logic                             enter_short;
+
+  // Row entering the row scale
+  logic        [              31:0] x_v0          [  LANES];
+  logic        [              31:0] factor_v0;
+
+  // Operands of the later stages, carried past the row scale
+  logic        [              31:0] front_res_q   [  FRONT] [LANES];
+  logic        [              31:0] front_scale_q [  FRONT] [LANES];
+  logic        [              31:0] front_bias_q  [  FRONT] [LANES];
+
+  // Row after the row scale
+  logic                             short_v4;
+  logic        [              31:0] x_v4          [  LANES];
+  logic        [              31:0] res_v4        [  LANES];
+  logic        [              31:0] scale_v4      [  LANES];
+  logic        [              31:0] bias_v4       [  LANES];
 
   // Tags along the lanes
   logic        [         DEPTH-1:0] valid_q;
-  dv_vq_vtag_t                      tag_q         [DEPTH];
-  logic        [         LANES-1:0] lanes_q       [DEPTH];
+  dv_vq_vtag_t                      tag_q         [  DEPTH];
+  logic        [         LANES-1:0] lanes_q       [  DEPTH];
 
-  logic        [              31:0] y_v24         [LANES];
-  dv_flags_t                        flags_v24     [LANES];
+  logic        [              31:0] y_v28         [  LANES];
+  dv_flags_t                        flags_v28     [  LANES];
   dv_flags_t                        flags_any;
   // The operation enables are used inside the lanes, not at the output
   /* verilator lint_off UNUSEDSIGNAL */
@@ -52,19 +75,73 @@ module dv_vec
 
   // Load the stripe parameters
   always_ff @(posedge clk) begin
-    if (vec_param_s0) begin
+    if (vec_param_s0 && !vec_tag_s0.factor_block) begin
       stripe_scale_q <= vec_a_s0;
       stripe_bias_q  <= vec_b_s0;
     end
   end
 
-  // Register the row with its parameters
+  // Load the row factors, four words from a factor group or one word from a row group
   always_ff @(posedge clk) begin
-    if (advance && vec_valid_s0) begin
-      x_v0     <= vec_a_s0;
-      res_v0   <= vec_b_s0;
-      scale_v0 <= stripe_scale_q;
-      bias_v0  <= stripe_bias_q;
+    if (vec_param_s0 && vec_tag_s0.factor_block) begin
+      for (int l = 0; l < LANES; l++) begin
+        factor_q[l]       <= vec_a_s0[l];
+        factor_q[LANES+l] <= vec_b_s0[l];
+      end
+    end else if (advance && vec_valid_s0 && vec_tag_s0.factor_word) begin
+      for (int f = 0; f < WORD_FACTORS; f++) begin
+        factor_q[{vec_tag_s0.factor_row[4:3], 3'(f)}] <= vec_b_s0[f];
+      end
+    end
+  end
+
+  // The first row of a factor word takes its factor straight from the word
+  assign factor_s0 = vec_tag_s0.factor_word ? vec_b_s0[0] : factor_q[vec_tag_s0.factor_row];
+
+  assign long_s0 = vec_tag_s0.rowscale || (valid_q[FRONT-1:0] != '0);
+  assign enter_long = advance && vec_valid_s0 && long_s0;
+  assign enter_short = advance && vec_valid_s0 && !long_s0;
+
+  // Register a row that takes the row scale, with the operands of its later stages
+  always_ff @(posedge clk) begin
+    if (enter_long) begin
+      x_v0 <= vec_a_s0;
+      factor_v0 <= factor_s0;
+      front_res_q[0] <= vec_b_s0;
+      front_scale_q[0] <= stripe_scale_q;
+      front_bias_q[0] <= stripe_bias_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int i = 1; i < FRONT; i++) begin
+        front_res_q[i]   <= front_res_q[i-1];
+        front_scale_q[i] <= front_scale_q[i-1];
+        front_bias_q[i]  <= front_bias_q[i-1];
+      end
+    end
+  end
+
+  // Register a row that skips the row scale, or take the operands of one that leaves it
+  always_ff @(posedge clk) begin
+    if (enter_short) begin
+      x_v4 <= vec_a_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      short_v4 <= enter_short;
+      if (enter_short) begin
+        res_v4   <= vec_b_s0;
+        scale_v4 <= stripe_scale_q;
+        bias_v4  <= stripe_bias_q;
+      end else begin
+        res_v4   <= front_res_q[FRONT-1];
+        scale_v4 <= front_scale_q[FRONT-1];
+        bias_v4  <= front_bias_q[FRONT-1];
+      end
     end
   end
 
@@ -74,7 +151,8 @@ module dv_vec
     end else if (flush) begin
       valid_q <= '0;
     end else if (advance) begin
-      valid_q <= {valid_q[DEPTH-2:0], vec_valid_s0};
+      valid_q <= {valid_q[DEPTH-2:0], enter_long};
+      valid_q[FRONT] <= valid_q[FRONT-1] || enter_short;
     end
   end
 
@@ -86,6 +164,10 @@ module dv_vec
         tag_q[i]   <= tag_q[i-1];
         lanes_q[i] <= lanes_q[i-1];
       end
+      if (enter_short) begin
+        tag_q[FRONT]   <= vec_tag_s0;
+        lanes_q[FRONT] <= vec_lanes_s0;
+      end
     end
   end
 
@@ -94,17 +176,21 @@ module dv_vec
     dv_vec_lane u_lane (
         .clk(clk),
         .advance(advance),
-        .lane_scale_v0(tag_q[0].ops.scale),
-        .lane_bias_v4(tag_q[4].ops.bias),
-        .lane_residual_v9(tag_q[9].ops.residual),
-        .lane_relu_v14(tag_q[14].ops.relu),
-        .lane_gelu_v14(tag_q[14].ops.gelu),
+        .lane_rowscale_v0(tag_q[0].rowscale),
         .lane_x_v0(x_v0[l]),
-        .lane_mul_v0(scale_v0[l]),
-        .lane_add_v0(bias_v0[l]),
-        .lane_res_v0(res_v0[l]),
-        .lane_y_v24(y_v24[l]),
-        .lane_flags_v24(flags_v24[l])
+        .lane_factor_v0(factor_v0),
+        .lane_short_v4(short_v4),
+        .lane_x_v4(x_v4[l]),
+        .lane_scale_v4(tag_q[4].ops.scale),
+        .lane_bias_v8(tag_q[8].ops.bias),
+        .lane_residual_v13(tag_q[13].ops.residual),
+        .lane_relu_v18(tag_q[18].ops.relu),
+        .lane_gelu_v18(tag_q[18].ops.gelu),
+        .lane_mul_v4(scale_v4[l]),
+        .lane_add_v4(bias_v4[l]),
+        .lane_res_v4(res_v4[l]),
+        .lane_y_v28(y_v28[l]),
+        .lane_flags_v28(flags_v28[l])
     );
   end
 
@@ -116,12 +202,12 @@ module dv_vec
     flags_any = '0;
     for (int l = 0; l < LANES; l++) begin
       if (lanes_out[l]) begin
-        flags_any = flags_any | flags_v24[l];
+        flags_any = flags_any | flags_v28[l];
       end
     end
     for (int l = 0; l < 8; l++) begin
-      word_lo[32*l+:32] = y_v24[l];
-      word_hi[32*l+:32] = y_v24[l+8];
+      word_lo[32*l+:32] = y_v28[l];
+      word_hi[32*l+:32] = y_v28[l+8];
       mask_lo[4*l+:4]   = {4{lanes_out[l]}};
       mask_hi[4*l+:4]   = {4{lanes_out[l+8]}};
     end

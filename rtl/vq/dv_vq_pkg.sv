@@ -16,8 +16,10 @@ package dv_vq_pkg;
   localparam int unsigned WR_CNT_W = 10;
 
   // Advance cycles from entering a datapath to its first result: a VEC row comes out after
-  // VEC_DEPTH, a QUANT half-block after at least QUANT_OUT_MIN
+  // VEC_DEPTH, or ROWSCALE_DEPTH later through the row scale, a QUANT half-block after at
+  // least QUANT_OUT_MIN
   localparam int unsigned VEC_DEPTH = 25;
+  localparam int unsigned ROWSCALE_DEPTH = 4;
   localparam int unsigned QUANT_OUT_MIN = 9;
 
   localparam logic [31:0] FP32_QNAN = 32'h7FC0_0000;
@@ -64,8 +66,14 @@ package dv_vq_pkg;
     logic [SPM_ADDR_W-1:0]  scale_pitch;
   } dv_vq_ctag_t;
 
-  // VEC row tags
+  // VEC row tags. A row reads its row factor at factor_row of the factor buffer, and a row
+  // group with factor_word also brings the factor word of its eight rows on port 2. A
+  // parameter group with factor_block brings four factor words in place of scale and bias.
   typedef struct packed {
+    logic                   rowscale;
+    logic [4:0]             factor_row;
+    logic                   factor_word;
+    logic                   factor_block;
     logic [SEQ_W-1:0]       seq;
     dv_vec_ops_t            ops;
     logic                   desc_last;

@@ -22,11 +22,12 @@ module dv_vq_seq
 );
 
   typedef enum logic [2:0] {
-    SEQ_IDLE  = 3'd0,
-    SEQ_QUANT = 3'd1,
-    SEQ_PARAM = 3'd2,
-    SEQ_ROWS  = 3'd3,
-    SEQ_QCOL  = 3'd4
+    SEQ_IDLE   = 3'd0,
+    SEQ_QUANT  = 3'd1,
+    SEQ_PARAM  = 3'd2,
+    SEQ_ROWS   = 3'd3,
+    SEQ_QCOL   = 3'd4,
+    SEQ_FACTOR = 3'd5
   } dv_vq_seq_state_e;
 
   localparam int unsigned BLK_W = 11;
@@ -60,6 +61,8 @@ module dv_vq_seq
   logic             [ SPM_WADDR_W-1:0] desc_vscale_q;
   logic             [ SPM_WADDR_W-1:0] desc_vbias_q;
   logic             [       BLK_W-1:0] desc_last_blk_q;
+  logic                                desc_rowscale_q;
+  logic             [ SPM_WADDR_W-1:0] desc_factor_base_q;
 
   // Walk position
   logic             [            15:0] walk_row_q;
@@ -71,6 +74,7 @@ module dv_vq_seq
   logic             [ SPM_WADDR_W-1:0] walk_res_row_q;
   logic             [  SPM_ADDR_W-1:0] walk_scale_row_q;
   logic             [ SPM_WADDR_W-1:0] walk_src_ptr_q;
+  logic             [ SPM_WADDR_W-1:0] walk_factor_q;
 
   logic                                walk_row_last;
   logic                                walk_blk_last;
@@ -80,6 +84,15 @@ module dv_vq_seq
   logic                                walk_hi_word;
   logic                                walk_stripe_last;
   logic                                walk_has_param;
+  logic                                walk_factor_block;
+  logic                                walk_factor_word;
+  logic             [            16:0] walk_rows_left;
+
+  // Row factors of a VEC row scale
+  logic                                cmd_rowscale;
+  logic                                cmd_factor_block;
+  logic             [            13:0] cmd_vector_words;
+  logic             [ SPM_WADDR_W-1:0] cmd_factor_base;
 
   // Column-axis walk
   logic                                col_start;
@@ -136,10 +149,25 @@ module dv_vq_seq
     end
   end
 
-  assign walk_row_last    = (walk_row_q == desc_rows_q - 16'd1);
-  assign walk_blk_last    = (walk_blk_q == desc_last_blk_q);
+  assign walk_row_last = (walk_row_q == desc_rows_q - 16'd1);
+  assign walk_blk_last = (walk_blk_q == desc_last_blk_q);
   assign walk_stripe_last = ({1'b0, walk_col_q} + 17'd16 >= {1'b0, desc_cols_q});
-  assign walk_has_param   = desc_ops_q.scale || desc_ops_q.bias;
+  assign walk_has_param = desc_ops_q.scale || desc_ops_q.bias;
+
+  // With a residual add every port of a row group is taken, so the factors come four words
+  // at a time in a group of their own; otherwise each eighth row brings its word on port 2
+  assign walk_factor_block = desc_rowscale_q && desc_ops_q.residual;
+  assign walk_factor_word = desc_rowscale_q && !desc_ops_q.residual && (walk_row_q[2:0] == '0);
+  assign walk_rows_left = {1'b0, desc_rows_q} - {1'b0, walk_row_q};
+
+  // Factor vector: the alpha or recip vector of the statistics, 2 or 3 vectors of
+  // ceil(rows / 8) words past stats_addr
+  assign cmd_rowscale = (cmd_vec.rowscale != ROWSCALE_NONE);
+  assign cmd_factor_block = cmd_rowscale && cmd_vec.ops.residual;
+  assign cmd_vector_words = 14'((17'(cmd_vec.rows) + 17'd7) >> 3);
+  assign cmd_factor_base = cmd_vec.stats_addr[SPM_ADDR_W-1:5] +
+      SPM_WADDR_W'({cmd_vector_words, 1'b0}) +
+      ((cmd_vec.rowscale == ROWSCALE_RECIP) ? SPM_WADDR_W'(cmd_vector_words) : '0);
 
   // Form the group of this cycle
   always_comb begin
@@ -161,6 +189,9 @@ module dv_vq_seq
     row_group.vtag.ops = desc_ops_q;
     row_group.vtag.desc_last = walk_row_last && walk_stripe_last;
     row_group.vtag.dst_word = walk_dst_row_q;
+    row_group.vtag.rowscale = desc_rowscale_q;
+    row_group.vtag.factor_row = walk_row_q[4:0];
+    row_group.vtag.factor_word = walk_factor_word;
     for (int p = 0; p < RD_PORTS; p++) begin
       row_addr[p] = '0;
     end
@@ -187,12 +218,24 @@ module dv_vq_seq
       SEQ_ROWS: begin
         row_group.kind = GROUP_VEC_ROW;
         row_group.rd_en = {
-          desc_ops_q.residual && walk_hi_word, desc_ops_q.residual, walk_hi_word, 1'b1
+          desc_ops_q.residual && walk_hi_word,
+          desc_ops_q.residual || walk_factor_word,
+          walk_hi_word,
+          1'b1
         };
         row_addr[0] = walk_src_row_q;
         row_addr[1] = walk_src_row_q + 1'b1;
-        row_addr[2] = walk_res_row_q;
+        row_addr[2] = walk_factor_word ? walk_factor_q : walk_res_row_q;
         row_addr[3] = walk_res_row_q + 1'b1;
+      end
+      SEQ_FACTOR: begin
+        row_group.kind = GROUP_VEC_PARAM;
+        row_group.lane_valid = '1;
+        row_group.vtag.factor_block = 1'b1;
+        for (int p = 0; p < RD_PORTS; p++) begin
+          row_group.rd_en[p] = (walk_rows_left > 17'(8 * p));
+          row_addr[p] = walk_factor_q + SPM_WADDR_W'(p);
+        end
       end
       default: begin
         row_group.kind  = GROUP_QUANT;
@@ -240,6 +283,8 @@ module dv_vq_seq
         desc_vscale_q      <= '0;
         desc_vbias_q       <= '0;
         desc_last_blk_q    <= BLK_W'((cmd_quant.cols - 16'd1) >> 5);
+        desc_rowscale_q    <= 1'b0;
+        desc_factor_base_q <= '0;
       end else begin
         desc_fmt_q         <= FMT_FP32;
         desc_round_q       <= ROUND_RNE;
@@ -256,6 +301,8 @@ module dv_vq_seq
         desc_vscale_q      <= cmd_vec.scale_addr[SPM_ADDR_W-1:5];
         desc_vbias_q       <= cmd_vec.bias_addr[SPM_ADDR_W-1:5];
         desc_last_blk_q    <= '0;
+        desc_rowscale_q    <= cmd_rowscale;
+        desc_factor_base_q <= cmd_factor_base;
       end
     end else if (seq_step && (seq_state_q == SEQ_ROWS) && walk_row_last) begin
       desc_vscale_q <= desc_vscale_q + SPM_WADDR_W'(2);
@@ -277,6 +324,7 @@ module dv_vq_seq
       walk_res_row_q   <= '0;
       walk_scale_row_q <= '0;
       walk_src_ptr_q   <= '0;
+      walk_factor_q    <= '0;
     end else if (abort) begin
       seq_state_q      <= SEQ_IDLE;
       seq_desc_first_q <= 1'b0;
@@ -296,12 +344,19 @@ module dv_vq_seq
         walk_res_row_q   <= '0;
         walk_scale_row_q <= cmd_quant.scale_addr;
       end else begin
-        seq_state_q      <= (cmd_vec.ops.scale || cmd_vec.ops.bias) ? SEQ_PARAM : SEQ_ROWS;
         walk_src_row_q   <= cmd_vec.src_addr[SPM_ADDR_W-1:5];
         walk_src_ptr_q   <= '0;
         walk_dst_row_q   <= cmd_vec.dst_addr[SPM_ADDR_W-1:5];
         walk_res_row_q   <= cmd_vec.res_addr[SPM_ADDR_W-1:5];
         walk_scale_row_q <= '0;
+        walk_factor_q    <= cmd_factor_base;
+        if (cmd_vec.ops.scale || cmd_vec.ops.bias) begin
+          seq_state_q <= SEQ_PARAM;
+        end else if (cmd_factor_block) begin
+          seq_state_q <= SEQ_FACTOR;
+        end else begin
+          seq_state_q <= SEQ_ROWS;
+        end
       end
     end else if (seq_step) begin
       seq_desc_first_q <= 1'b0;
@@ -325,7 +380,11 @@ module dv_vq_seq
           end
         end
         SEQ_PARAM: begin
-          seq_state_q <= SEQ_ROWS;
+          seq_state_q <= walk_factor_block ? SEQ_FACTOR : SEQ_ROWS;
+        end
+        SEQ_FACTOR: begin
+          seq_state_q   <= SEQ_ROWS;
+          walk_factor_q <= walk_factor_q + SPM_WADDR_W'(4);
         end
         SEQ_QCOL: begin
           if (col_last) begin
@@ -337,8 +396,15 @@ module dv_vq_seq
           walk_src_row_q <= walk_src_row_q + desc_src_pitch_q;
           walk_dst_row_q <= walk_dst_row_q + desc_dst_pitch_q;
           walk_res_row_q <= walk_res_row_q + desc_res_pitch_q;
+          if (walk_factor_word) begin
+            walk_factor_q <= walk_factor_q + 1'b1;
+          end
+          if (walk_factor_block && (walk_row_q[4:0] == 5'd31)) begin
+            seq_state_q <= SEQ_FACTOR;
+          end
           if (walk_row_last) begin
             walk_row_q     <= '0;
+            walk_factor_q  <= desc_factor_base_q;
             walk_col_q     <= walk_col_q + 16'd16;
             walk_src_row_q <= desc_src_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
             walk_dst_row_q <= desc_dst_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
@@ -347,6 +413,10 @@ module dv_vq_seq
               seq_state_q <= SEQ_IDLE;
             end else if (walk_has_param) begin
               seq_state_q <= SEQ_PARAM;
+            end else if (walk_factor_block) begin
+              seq_state_q <= SEQ_FACTOR;
+            end else begin
+              seq_state_q <= SEQ_ROWS;
             end
           end
         end

@@ -53,13 +53,13 @@ bind dv_quant_col dv_quant_col_checker u_dv_quant_col_checker (
     .col_tag_s0    (col_tag_s0)
 );
 
-// A row's p0 sits at stage 19 of the vector unit: the GELU starts at stage 14
+// A row's p0 sits at stage 23 of the vector unit: the GELU starts at stage 18
 bind dv_vec dv_vec_gelu_checker u_dv_vec_gelu_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .row_valid(valid_q[19]),
-    .row_gelu(tag_q[19].ops.gelu),
-    .row_lanes(lanes_q[19]),
+    .row_valid(valid_q[23]),
+    .row_gelu(tag_q[23].ops.gelu),
+    .row_lanes(lanes_q[23]),
     .p0(
     '{
         g_lane[0].u_lane.u_act.p0_g5,
