@@ -71,3 +71,8 @@ vq_abort_states_training_DIR := dv/tests/vq
 vq_abort_states_training_SEED := 72
 vq_abort_states_training_PARAMS := TRAINING=1
 vq_abort_states_training_ENV := VQ_TRAINING=1
+
+# VEC row scale
+$(eval $(call vq_test,rowscale_ops,25))
+$(eval $(call vq_test,rowscale_stream,26))
+$(eval $(call vq_test,rowscale_throughput,63))

@@ -4,11 +4,13 @@ import os
 
 import cocotb
 import ml_dtypes
+from cocotb.triggers import ReadOnly, RisingEdge
 import numpy as np
 
 from checks import gelu as gelu_check
 from model import encode as enc
-from model.errors import ERR_FP_TRAP
+from model import vec as model_vec
+from model.errors import ERR_FP_TRAP, TrapError
 from vq_bench import Bench, apply_model, fill_fp32, written_bytes
 
 TRAINING = int(os.environ.get("VQ_TRAINING", "0"))
@@ -639,3 +641,275 @@ async def rate(dut):
     ideal = len(descs) * 16
     log(dut, f"8 QUANTs and 8 VECs in turn: {chain_cycles} cycles to retire the last, "
              f"{ideal} ideal")
+
+
+# VEC row scale
+
+
+ROWSCALE_ALPHA = 1
+ROWSCALE_RECIP = 2
+ROWSCALE_LSB = 32 + 5
+STATS_ADDR_LSB = 11 * 32
+
+
+class RowScaleVec:
+    """A VEC with a row scale: the fields of a plain VEC plus rowscale and stats_addr, which
+    this class encodes itself."""
+
+    opcode = enc.OP_VEC
+
+    def __init__(self, vec, rowscale, stats_addr):
+        self.vec = vec
+        self.rowscale = rowscale
+        self.stats_addr = stats_addr
+
+    def __getattr__(self, name):
+        return getattr(self.vec, name)
+
+    def to_int(self):
+        return self.vec.to_int() | self.rowscale << ROWSCALE_LSB | self.stats_addr << STATS_ADDR_LSB
+
+    def factor_addr(self):
+        """The alpha (k = 2) or recip (k = 3) vector at stats_addr + k * V."""
+        vector_bytes = 32 * -(-4 * self.rows // 32)
+        return self.stats_addr + (self.rowscale + 1) * vector_bytes
+
+    def factor_range(self):
+        start = self.factor_addr()
+        return start, start + 4 * self.rows
+
+
+def factor_values(rng, count, special):
+    """Row factors: softmax-like values in (0, 1], or special values of every class."""
+    values = np.exp2(-rng.uniform(0, 30, count)).astype(np.float32)
+    if special:
+        bits = values.view(np.uint32)
+        kinds = rng.integers(0, 12, count)
+        bits[kinds == 0] = 0x7FC00000 | rng.integers(0, 2, (kinds == 0).sum()).astype(np.uint32) << 31
+        bits[kinds == 1] = 0x7F800001 | rng.integers(0, 1 << 22, (kinds == 1).sum()).astype(np.uint32)
+        bits[kinds == 2] = 0x7F800000
+        bits[kinds == 3] = 0xFF800000
+        bits[kinds == 4] = rng.integers(0, 2, (kinds == 4).sum()).astype(np.uint32) << 31
+        bits[kinds == 5] = rng.integers(1, 1 << 23, (kinds == 5).sum()).astype(np.uint32)
+        bits[kinds == 6] = rng.integers(0x72000000, 0x7F7FFFFF, (kinds == 6).sum()).astype(np.uint32)
+        bits[kinds == 7] = rng.integers(0x00800000, 0x0D000000, (kinds == 7).sum()).astype(np.uint32)
+        bits[kinds == 8] |= np.uint32(1 << 31)
+        values = bits.view(np.float32)
+    return values
+
+
+def rowscale_case(bench, rng, ops, rows, cols, base, rowscale, special=True, region=0x4000,
+                  flag_mode=1):
+    """A row-scaled VEC over its own region, with every statistics vector filled, so that a
+    factor read from the wrong vector or past the row changes the result."""
+    desc = RowScaleVec(vec_desc(ops, rows, cols, base, flag_mode=flag_mode, region=region),
+                       rowscale, base + 3 * region + 0x2000)
+    vec_fill(bench, rng, desc.vec, special=special)
+    vector_bytes = 32 * -(-4 * rows // 32)
+    assert 4 * vector_bytes <= region - 0x2000, "statistics overlap the next region"
+    noise = rng.standard_normal(vector_bytes).astype(np.float32) * 1e3
+    bench.spm.write(desc.stats_addr, noise.tobytes())
+    factors = factor_values(rng, rows, special)
+    bench.spm.write(desc.factor_addr(), factors.tobytes())
+    return desc
+
+
+def apply_rowscale(desc, spm):
+    """The row scale as the specification gives it, then the other operations by the model.
+
+    Returns the reported flags and error code like apply_model.
+    """
+    rows, cols = desc.rows, desc.cols
+    src, defined = model_vec.read_matrix(spm, desc.src_addr, desc.src_pitch, rows, cols)
+    factors = np.frombuffer(spm.read(desc.factor_addr(), 4 * rows), dtype=np.float32)
+    scaled, mul_flags = model_vec.fp32_mul(src, np.broadcast_to(factors[:, None], src.shape))
+    ops = desc.ops
+    scale = bias = res = None
+    if ops & enc.VEC_SCALE:
+        scale, _ = model_vec.read_matrix(spm, desc.scale_addr, 0, 1, cols)
+    if ops & enc.VEC_BIAS:
+        bias, _ = model_vec.read_matrix(spm, desc.bias_addr, 0, 1, cols)
+    if ops & enc.VEC_RESIDUAL:
+        res, _ = model_vec.read_matrix(spm, desc.res_addr, desc.res_pitch, rows, cols)
+    result, flags = model_vec.compute(ops, scaled, scale, bias, res)
+    flags |= int(np.bitwise_or.reduce(mul_flags.ravel()))
+    model_vec.write_matrix(spm, desc.dst_addr, desc.dst_pitch, result, defined)
+    try:
+        return model_vec.apply_flag_mode(flags, desc.flag_mode), 0
+    except TrapError as trap:
+        return trap.flags, trap.code
+
+
+def rowscale_written(desc, spm):
+    return [(desc.dst_addr + r * desc.dst_pitch, spm.read(desc.dst_addr + r * desc.dst_pitch, 4 * desc.cols))
+            for r in range(desc.rows)]
+
+
+async def run_rowscale(dut, bench, descs, training=False, seed=0):
+    """run_and_compare for a list that holds row-scaled VECs among plain descriptors."""
+    model_spm = bench.spm.copy()
+    expected = []
+    for index, desc in enumerate(descs):
+        if isinstance(desc, RowScaleVec):
+            expected.append(apply_rowscale(desc, model_spm))
+        else:
+            expected.append(apply_model(desc, model_spm, training, seed, index + 1))
+    for index, desc in enumerate(descs):
+        if isinstance(desc, RowScaleVec):
+            bench.expect_written(desc, rowscale_written(desc, model_spm))
+            bench.submit(desc, index + 1, seed)
+            bench.read_ranges[id(desc)].append(desc.factor_range())
+        else:
+            bench.expect_written(desc, written_bytes(desc, model_spm, training))
+            bench.submit(desc, index + 1, seed)
+    await bench.drain()
+    for done, (flags, code) in zip(bench.dones[-len(descs):], expected):
+        assert done["code"] == code, f"done code {done['code']:#x}, expected {code:#x}"
+        assert done["error"] == int(code != 0), f"done {done} expected error code {code:#x}"
+        assert done["flags"] == flags, f"done flags {done['flags']:#x}, expected {flags:#x}"
+    diff = np.nonzero(bench.spm.data != model_spm.data)[0]
+    if diff.size:
+        listing = ", ".join(f"{a:#x}: {bench.spm.data[a]:#04x}/{model_spm.data[a]:#04x}"
+                            for a in diff[:24])
+        raise AssertionError(f"{diff.size} scratchpad bytes differ from the expected image "
+                             f"(address: got/want): {listing}")
+    return expected
+
+
+@cocotb.test()
+async def rowscale_ops(dut):
+    """Row scale by alpha and recip, with and without a residual add, over row counts around
+    the factor words and blocks, with special values in the sources and the factors."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    rng = np.random.default_rng(25)
+    seen = 0
+    for rowscale in (ROWSCALE_ALPHA, ROWSCALE_RECIP):
+        for residual in (0, enc.VEC_RESIDUAL):
+            for rows, cols in ((1, 3), (7, 16), (8, 17), (9, 33), (32, 8), (33, 20), (70, 40)):
+                ops = residual | int(rng.choice([0, enc.VEC_SCALE, enc.VEC_BIAS | enc.VEC_RELU,
+                                                 enc.VEC_SCALE | enc.VEC_GELU]))
+                desc = rowscale_case(bench, rng, ops, rows, cols, 0x20000, rowscale,
+                                     special=bool(rng.integers(0, 2)), region=0x8000)
+                flags, _ = (await run_rowscale(dut, bench, [desc]))[0]
+                seen |= flags
+                log(dut, f"VEC rowscale {rowscale} ops {ops:#04x} {rows}x{cols}: matches, flags "
+                         f"{bench.dones[-1]['flags']:#x}")
+    assert seen & 0x7 == 0x7, f"the row scale cases raised flags {seen:#x}, not invalid, overflow and underflow"
+
+    # Flags of the row scale alone: NaN, infinity times zero, overflow, underflow, and trap
+    cases = [
+        ("NaN factor", 1.0, np.float32(np.nan), 1),
+        ("infinity times zero", np.inf, 0.0, 1),
+        ("overflow", 3.0e38, 4.0, 2),
+        ("underflow", 2.0**-100 * (1 + 2.0**-23), 2.0**-40, 4),
+        ("exact subnormal", 2.0**-100, 2.0**-30, 0),
+    ]
+    for mode in (1, 2):
+        for label, x, v, want in cases:
+            desc = rowscale_case(bench, rng, 0, 2, 5, 0x40000, ROWSCALE_ALPHA, special=False,
+                                 flag_mode=mode)
+            bench.spm.write(desc.src_addr, np.array([x] * 5, dtype=np.float32).tobytes())
+            bench.spm.write(desc.src_addr + desc.src_pitch, np.array([1.0] * 5, dtype=np.float32).tobytes())
+            bench.spm.write(desc.factor_addr(), np.array([v, 0.5], dtype=np.float32).tobytes())
+            flags, code = (await run_rowscale(dut, bench, [desc]))[0]
+            assert flags == want, f"{label}: expected flags {want:#x}, the specification gives {flags:#x}"
+            assert code == (ERR_FP_TRAP if mode == 2 and want & 3 else 0)
+            log(dut, f"row scale {label}, flag_mode {mode}: flags {flags:#x} code {code:#x}")
+
+
+@cocotb.test()
+async def rowscale_stream(dut):
+    """Row-scaled VECs among plain VECs and QUANTs back to back, under random port stalls and
+    latency, one of them in place, then an abort in mid-descriptor."""
+    bench = Bench(dut, seed=26, stall=0.4, read_jitter=11, write_jitter=11)
+    await bench.start()
+    rng = np.random.default_rng(26)
+    descs = []
+    for i in range(14):
+        base = i * 0x10000
+        kind = int(rng.integers(0, 4))
+        if kind < 2:
+            ops = int(rng.choice([0, 1, 3, 4, 7, 15, 23, 5]))
+            desc = rowscale_case(bench, rng, ops, int(rng.integers(1, 45)), int(rng.integers(1, 40)),
+                                 base, int(rng.integers(1, 3)), special=bool(rng.integers(0, 2)),
+                                 region=0x3000)
+            if i == 3:
+                desc.vec.dst_addr = desc.vec.src_addr
+        elif kind == 2:
+            ops = int(rng.choice([1, 3, 4, 7, 16]))
+            desc = vec_desc(ops, int(rng.integers(1, 12)), int(rng.integers(1, 40)), base)
+            vec_fill(bench, rng, desc, special=bool(rng.integers(0, 2)))
+        else:
+            rows, cols = int(rng.integers(1, 5)), int(rng.integers(1, 100))
+            desc = quant_desc(int(rng.integers(0, 6)), rows, cols, base, base + 0x8000, base + 0xC000)
+            fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
+        descs.append(desc)
+    await run_rowscale(dut, bench, descs)
+    kinds = sum(isinstance(d, RowScaleVec) for d in descs)
+    log(dut, f"{len(descs)} descriptors, {kinds} of them row-scaled: match in {bench.cycle} cycles")
+
+    # Abort in the middle of a row-scaled VEC, then run one from a fresh factor buffer
+    desc = rowscale_case(bench, rng, enc.VEC_RESIDUAL, 60, 40, 0xE0000, ROWSCALE_RECIP, special=False,
+                         region=0x4000)
+    bench.submit(desc, 1)
+    bench.read_ranges[id(desc)].append(desc.factor_range())
+    await bench.run(50)
+    await bench.abort_and_wait()
+    bench.dones.clear()
+    desc = rowscale_case(bench, rng, enc.VEC_SCALE, 40, 24, 0xE0000, ROWSCALE_ALPHA, special=False,
+                         region=0x4000)
+    await run_rowscale(dut, bench, [desc])
+    log(dut, f"row-scaled VEC after an abort matches, {bench.reads_checked} word reads inside the "
+             f"read footprints")
+
+
+async def count_sequencer(dut, counts):
+    """Count the cycles in which the read sequencer holds a descriptor, and its stalls."""
+    seq = dut.u_dut.u_seq
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(seq.busy.value):
+            counts["busy"] += 1
+            if int(seq.group_valid.value) and not int(seq.group_ready.value):
+                counts["stall"] += 1
+
+
+@cocotb.test()
+async def rowscale_throughput(dut):
+    """The row scale costs no cycle without a residual add, and one cycle per 32 rows of a
+    stripe with one, while every port is ready. The cost is counted in the cycles that the
+    read sequencer holds the descriptor, which the latency of the reads does not change."""
+    bench = Bench(dut, seed=63, read_jitter=4, write_jitter=4)
+    await bench.start()
+    counts = {"busy": 0, "stall": 0}
+    cocotb.start_soon(count_sequencer(dut, counts))
+    rng = np.random.default_rng(63)
+    rows, cols = 64, 128
+    stripes = cols // 16
+    figures = {}
+    for residual in (0, enc.VEC_RESIDUAL):
+        for rowscale in (0, ROWSCALE_ALPHA):
+            ops = enc.VEC_SCALE | enc.VEC_BIAS | residual
+            if rowscale:
+                desc = rowscale_case(bench, rng, ops, rows, cols, 0x40000, rowscale, special=False,
+                                     region=0x10000)
+            else:
+                desc = vec_desc(ops, rows, cols, 0x40000, region=0x10000)
+                vec_fill(bench, rng, desc, special=False)
+            start = bench.cycle
+            counts.update(busy=0, stall=0)
+            await run_rowscale(dut, bench, [desc])
+            figures[residual, rowscale] = (counts["busy"], counts["stall"], bench.dones[-1]["cycle"] - start)
+    ideal = rows * stripes + 2 * stripes
+    factor_cycles = stripes * -(-rows // 32)
+    for residual in (0, enc.VEC_RESIDUAL):
+        plain, scaled = figures[residual, 0], figures[residual, ROWSCALE_ALPHA]
+        lost = scaled[0] - plain[0]
+        log(dut, f"VEC {rows}x{cols} scale, bias{', residual' if residual else ''}: sequencer "
+                 f"{plain[0]} cycles, {scaled[0]} with the row scale ({lost} lost, {scaled[1]} stalled); "
+                 f"issue to retire {plain[2]} and {scaled[2]} cycles, {ideal} ideal")
+        allowed = factor_cycles if residual else 0
+        assert lost <= allowed, f"the row scale lost {lost} cycles, the specification allows {allowed}"
+        assert scaled[1] == 0, f"the sequencer stalled {scaled[1]} cycles with every port ready"
