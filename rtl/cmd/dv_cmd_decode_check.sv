@@ -376,12 +376,13 @@ module dv_cmd_decode_check
         info_next_s2.desc_class = CLASS_ENGINE;
         info_next_s2.target = QUEUE_VQ;
         info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (vec.reserved != '0) ||
-            (vec.reserved_res_pitch != '0) || (vec.reserved_dst_pitch != '0) ||
-            (vec.reserved_src_pitch != '0) || (vec.reserved_bias != '0) ||
-            (vec.reserved_scale != '0) || (vec.reserved_res != '0) ||
+            (vec.reserved_dst_pitch != '0) || (vec.reserved_src_pitch != '0) ||
             (vec.reserved_dst != '0) || (vec.reserved_src != '0) ||
             (vec.reserved_mode != '0) || (vec.reserved_ops != '0) ||
-            (vec.reserved_stats != '0);
+            (vec.ops.scale && (vec.reserved_scale != '0)) ||
+            (vec.ops.bias && (vec.reserved_bias != '0)) ||
+            (vec.ops.residual && ((vec.reserved_res != '0) || (vec.reserved_res_pitch != '0))) ||
+            ((vec.rowscale != ROWSCALE_NONE) && (vec.reserved_stats != '0));
         info_next_s2.chk.field = (vec.rows == '0) || (vec.cols == '0) ||
             (vec.ops.relu && vec.ops.gelu) || (vec.rowscale == dv_rowscale_e'(2'd3)) ||
             (vec.flag_mode == dv_flag_mode_e'(2'd3)) ||
@@ -501,9 +502,19 @@ module dv_cmd_decode_check
         slot_next_s2[2] = dv_cmd_slot(1'b0, smx_mx, 1'b0, 64'(smx.scale_addr), smx.rows - 1'b1,
                                       32'(smx.scale_pitch), smx_blocks);
 
-        // The statistics are read and written, also with init
-        slot_next_s2[STATS_SLOT] =
-            dv_cmd_slot(1'b1, 1'b1, 1'b0, 64'(smx.stats_addr), '0, '0, stats_words << 7);
+        // The statistics are read and written, also with init. The slot ends at the last byte
+        // written, 4 * rows into the last vector, and the footprint at the end of that word.
+        slot_next_s2[STATS_SLOT] = dv_cmd_slot(
+          1'b1,
+          1'b1,
+          1'b0,
+          64'(smx.stats_addr),
+          16'd3,
+          32'(stats_words << 5),
+          SLOT_TAIL_W'({
+            smx.rows, 2'b00
+          })
+        );
       end
 
       default: begin

@@ -71,8 +71,17 @@ module dv_cmd_decode_result
 
   // Slot ranges first, then the convolution input ranges
   dv_cmd_range_t [RANGES-1:0] ranges;
+  dv_cmd_range_t [RANGES-1:0] fp_ranges;
 
   assign ranges = {input_range_s8, range_s8};
+
+  // The softmax statistics range runs to the end of the word that holds the last byte written
+  always_comb begin
+    fp_ranges = ranges;
+    if (info_s8.stats) begin
+      fp_ranges[STATS_SLOT].hi[4:0] = 5'h1F;
+    end
+  end
 
   always_comb begin
     logic bound_bad;
@@ -104,8 +113,8 @@ module dv_cmd_decode_result
     for (int k = 0; k < STATS_SLOT; k++) begin
       if (range_s8[k].rd || range_s8[k].wr) begin
         stats_bad = stats_bad || dv_cmd_overlap(
-          range_s8[STATS_SLOT].base[SPM_ADDR_W-1:0],
-          range_s8[STATS_SLOT].hi[SPM_ADDR_W-1:0],
+          fp_ranges[STATS_SLOT].base[SPM_ADDR_W-1:0],
+          fp_ranges[STATS_SLOT].hi[SPM_ADDR_W-1:0],
           range_s8[k].base[SPM_ADDR_W-1:0],
           range_s8[k].hi[SPM_ADDR_W-1:0]
         );
@@ -120,15 +129,15 @@ module dv_cmd_decode_result
       rd_hi[k] = '0;
       wr_lo[k] = SPM_TOP;
       wr_hi[k] = '0;
-      if (ranges[k].rd && !ranges[k].mem) begin
+      if (fp_ranges[k].rd && !fp_ranges[k].mem) begin
         fp.spm_rd_en = 1'b1;
-        rd_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
-        rd_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
+        rd_lo[k] = fp_ranges[k].base[SPM_ADDR_W-1:0];
+        rd_hi[k] = fp_ranges[k].hi[SPM_ADDR_W-1:0];
       end
-      if (ranges[k].wr && !ranges[k].mem) begin
+      if (fp_ranges[k].wr && !fp_ranges[k].mem) begin
         fp.spm_wr_en = 1'b1;
-        wr_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
-        wr_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
+        wr_lo[k] = fp_ranges[k].base[SPM_ADDR_W-1:0];
+        wr_hi[k] = fp_ranges[k].hi[SPM_ADDR_W-1:0];
       end
     end
     fp.spm_rd_lo = dv_cmd_min(rd_lo);
