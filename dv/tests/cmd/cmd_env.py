@@ -5,6 +5,7 @@ import random
 import sys
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
@@ -14,6 +15,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 from model import encode as enc  # noqa: E402
 from model import conv as model_conv  # noqa: E402
 from model import gemm as model_gemm  # noqa: E402
+from model import quant as model_quant  # noqa: E402
+from model import softmax as model_softmax  # noqa: E402
+from model import vec as model_vec  # noqa: E402
 from model.errors import DescriptorError  # noqa: E402
 from model.npu import Context, Npu  # noqa: E402
 
@@ -97,7 +101,7 @@ def queue_of(desc):
         return 0
     if op in (enc.OP_GEMM, enc.OP_CONV, enc.OP_DWCONV):
         return 1
-    if op in (enc.OP_VEC, enc.OP_QUANT):
+    if op in (enc.OP_VEC, enc.OP_QUANT, enc.OP_SOFTMAX):
         return 2
     return None
 
@@ -150,6 +154,38 @@ def conv_ranges(desc):
     channels = desc.c_in if depthwise else desc.c_out
     ranges["out"] = (desc.out_addr, desc.out_addr + (desc.out_h * desc.out_w - 1) * desc.out_pitch + 4 * channels - 1)
     return ranges
+
+
+MX_BLOCK_BYTES = {0: 32, 1: 32, 2: 32, 3: 24, 4: 24, 5: 16}
+FMT_FP32 = 7
+
+
+def stats_vector_bytes(rows):
+    """One softmax statistics vector: 4 * rows bytes rounded up to 32."""
+    return 32 * ceil_div(4 * rows, 32)
+
+
+def softmax_ranges(desc):
+    """Scratchpad (lo, hi) of the ranges of a SOFTMAX, each from its first byte to its last: the
+    scores, the elements, the MX scales (None for FP32 results) and the statistics."""
+    nb = ceil_div(desc.cols, 32)
+    mx = desc.fmt != FMT_FP32
+    element_bytes = nb * MX_BLOCK_BYTES[desc.fmt] if mx else 4 * desc.cols
+    last = desc.rows - 1
+    return {
+        "source": (desc.src_addr, desc.src_addr + last * desc.src_pitch + 4 * desc.cols - 1),
+        "elements": (desc.dst_addr, desc.dst_addr + last * desc.dst_pitch + element_bytes - 1),
+        "scales": (desc.scale_addr, desc.scale_addr + last * desc.scale_pitch + nb - 1) if mx else None,
+        "stats": (desc.stats_addr, desc.stats_addr + 4 * stats_vector_bytes(desc.rows) - 1),
+    }
+
+
+def rowscale_range(desc):
+    """The 4 * rows bytes of the alpha (2) or recip (3) vector that a VEC scales its rows by."""
+    if desc.rowscale not in (1, 2):
+        return None
+    start = desc.stats_addr + (desc.rowscale + 1) * stats_vector_bytes(desc.rows)
+    return start, start + 4 * desc.rows - 1
 
 
 def footprint(desc):
@@ -211,7 +247,19 @@ def footprint(desc):
     elif op == enc.OP_VEC:
         row = 4 * desc.cols
         reads.append(("spm", desc.src_addr, desc.src_addr + (desc.rows - 1) * desc.src_pitch + row - 1))
+        if desc.ops & enc.VEC_RESIDUAL:
+            reads.append(("spm", desc.res_addr, desc.res_addr + (desc.rows - 1) * desc.res_pitch + row - 1))
+        if desc.ops & enc.VEC_SCALE:
+            reads.append(("spm", desc.scale_addr, desc.scale_addr + row - 1))
+        if desc.ops & enc.VEC_BIAS:
+            reads.append(("spm", desc.bias_addr, desc.bias_addr + row - 1))
+        if rowscale_range(desc):
+            reads.append(("spm",) + rowscale_range(desc))
         writes.append(("spm", desc.dst_addr, desc.dst_addr + (desc.rows - 1) * desc.dst_pitch + row - 1))
+    elif op == enc.OP_SOFTMAX:
+        ranges = softmax_ranges(desc)
+        reads += [("spm",) + ranges["source"], ("spm",) + ranges["stats"]]
+        writes += [("spm",) + ranges[name] for name in ("elements", "scales", "stats") if ranges[name]]
     return reads, writes
 
 
@@ -304,6 +352,37 @@ def vec(src, dst, rows=4, cols=16, flag_mode=0, sem=None):
     pitch = 32 * ceil_div(4 * cols, 32)
     d = enc.Vec(ops=enc.VEC_RELU, flag_mode=flag_mode, rows=rows, cols=cols, src_addr=src, dst_addr=dst,
                 src_pitch=pitch, dst_pitch=pitch)
+    if sem is not None:
+        d.signal_en, d.signal_sem = 1, sem
+    return d
+
+
+def float_bits(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def softmax(src, dst, stats, rows=4, cols=48, fmt=FMT_FP32, scale_addr=0, sem=None, **fields):
+    """A SOFTMAX with the smallest legal pitches; scale 1/8."""
+    nb = ceil_div(cols, 32)
+    mx = fmt in MX_BLOCK_BYTES
+    element_bytes = nb * MX_BLOCK_BYTES[fmt] if mx else 4 * cols
+    d = enc.Softmax(fmt=fmt, rows=rows, cols=cols, src_addr=src, dst_addr=dst, scale_addr=scale_addr,
+                    src_pitch=32 * ceil_div(4 * cols, 32), dst_pitch=32 * ceil_div(element_bytes, 32),
+                    scale_pitch=nb if mx else 0, stats_addr=stats, scale=float_bits(0.125), init=1)
+    for name, value in fields.items():
+        setattr(d, name, value)
+    if sem is not None:
+        d.signal_en, d.signal_sem = 1, sem
+    return d
+
+
+def vec_rowscale(src, dst, stats, rowscale=1, rows=4, cols=16, ops=0, sem=None, **fields):
+    """A VEC that scales its rows by the alpha (1) or recip (2) vector of the statistics."""
+    pitch = 32 * ceil_div(4 * cols, 32)
+    d = enc.Vec(ops=ops, rowscale=rowscale, rows=rows, cols=cols, src_addr=src, dst_addr=dst,
+                src_pitch=pitch, dst_pitch=pitch, stats_addr=stats)
+    for name, value in fields.items():
+        setattr(d, name, value)
     if sem is not None:
         d.signal_en, d.signal_sem = 1, sem
     return d
@@ -819,10 +898,17 @@ class Jobs:
         return (job["start"] + job["descs"][0].length) % self.h.ring_entries
 
 
+MODEL_HANDLERS = {enc.OP_GEMM: model_gemm, enc.OP_CONV: model_conv, enc.OP_DWCONV: model_conv,
+                  enc.OP_VEC: model_vec, enc.OP_QUANT: model_quant, enc.OP_SOFTMAX: model_softmax}
+
+
 def model_check(desc, training):
-    """Error code that the reference model's legality check gives a GEMM, CONV or DWCONV."""
+    """Error code that the reference model's legality check gives a compute descriptor."""
     context = Context(training=bool(training), spm=None, mem=None, spm_bytes=SPM_BYTES)
-    handler = model_gemm if desc.opcode == enc.OP_GEMM else model_conv
+    handler = MODEL_HANDLERS[desc.opcode]
+    header = desc.reserved_hdr or desc.reserved_hdr_sem or desc.irq
+    if header or (desc.reserved_nonzero() and not getattr(handler, "CHECKS_OWN_RESERVED", False)):
+        return ERR["RESERVED"]
     try:
         handler.check(desc, context)
     except DescriptorError as error:

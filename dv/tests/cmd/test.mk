@@ -290,3 +290,31 @@ cmd_all_FILES := $(CMD_TEST_FILES)
 cmd_all_MODULE := test_cmd,test_cmd_regs
 cmd_all_DIR := dv/tests/cmd
 cmd_all_SEED := 100
+
+TESTS += cmd_softmax_decode
+cmd_softmax_decode_KIND := cocotb
+cmd_softmax_decode_TOP := dv_cmd_tb
+cmd_softmax_decode_FILES := $(CMD_TEST_FILES)
+cmd_softmax_decode_MODULE := test_cmd
+cmd_softmax_decode_DIR := dv/tests/cmd
+cmd_softmax_decode_TESTCASE := \.cmd_softmax_decode$$
+cmd_softmax_decode_SEED := 31
+
+TESTS += cmd_softmax_decode_training
+cmd_softmax_decode_training_KIND := cocotb
+cmd_softmax_decode_training_TOP := dv_cmd_tb
+cmd_softmax_decode_training_FILES := $(CMD_TEST_FILES)
+cmd_softmax_decode_training_MODULE := test_cmd
+cmd_softmax_decode_training_DIR := dv/tests/cmd
+cmd_softmax_decode_training_TESTCASE := \.cmd_softmax_decode$$
+cmd_softmax_decode_training_PARAMS := TRAINING=1
+cmd_softmax_decode_training_SEED := 32
+
+TESTS += cmd_softmax_footprint
+cmd_softmax_footprint_KIND := cocotb
+cmd_softmax_footprint_TOP := dv_cmd_tb
+cmd_softmax_footprint_FILES := $(CMD_TEST_FILES)
+cmd_softmax_footprint_MODULE := test_cmd
+cmd_softmax_footprint_DIR := dv/tests/cmd
+cmd_softmax_footprint_TESTCASE := \.cmd_softmax_footprint$$
+cmd_softmax_footprint_SEED := 33

@@ -8,8 +8,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from cmd_env import (ERR, IRQ_JOB_DONE, IRQ_JOB_ERROR, IRQ_RECORD_ERROR, IRQ_RING_HALT, REG, RESP_DECERR,
                      RESP_OKAY, RESP_SLVERR, Harness, Jobs, check_hazards, check_semaphores, check_with_model, conv_ranges,
-                     conv_tap_bytes, desc_int, dma_ld, dma_st, enc, entry_footprint, gemm, model_check, spec_footprint,
-                     vec, wait)
+                     conv_tap_bytes, desc_int, dma_ld, dma_st, enc, entry_footprint, gemm, model_check, softmax,
+                     spec_footprint, vec, vec_rowscale, wait)
 
 RING_BASE = 0x1_0000_0F00
 SPM_A = 0x00000
@@ -1145,3 +1145,194 @@ async def cmd_conv_bounds_random(dut):
     dut._log.info("%d descriptors, codes %s", len(built), {f"{c:#x}": n for c, n in sorted(codes.items())})
     assert codes.get(0, 0) >= 10 and codes.get(ERR["FIELD"], 0) >= 10, "too few legal or out-of-bounds cases"
     await finish(h, jobs, [b[2] for b in built if not b[1]], dut._log)
+
+
+def softmax_decode_cases():
+    """(label, descriptor, code in the inference build, code in the training build)."""
+    reserved, training, fmt, field, align = (ERR["RESERVED"], ERR["TRAINING"], ERR["FORMAT"], ERR["FIELD"],
+                                             ERR["ALIGN"])
+    top = SPM_TOP
+
+    def sm(**fields):
+        # 4 rows of 48 scores: rows of 192 bytes, statistics of 4 vectors of 32 bytes
+        return softmax(0x10000, 0x20000, 0x30000, **fields)
+
+    def mx(**fields):
+        # E4M3 results: 2 blocks of 32 bytes and 2 scales per row
+        fields.setdefault("fmt", 2)
+        fields.setdefault("scale_addr", 0x28000)
+        return softmax(0x10000, 0x20000, 0x30000, **fields)
+
+    def rs(**fields):
+        return vec_rowscale(0x40000, 0x50000, 0x60000, **fields)
+
+    return [
+        # Reserved fields, checked whatever the format
+        ("reserved word 12", sm(reserved=1), reserved, reserved),
+        ("reserved bit beside fmt", sm(reserved_fmt=1), reserved, reserved),
+        ("reserved bits of stats_addr", sm(reserved_stats=1), reserved, reserved),
+        ("reserved bits of scale_addr with FP32 results", sm(reserved_scale=1), reserved, reserved),
+        ("reserved mode bit", sm(reserved_mode=1), reserved, reserved),
+        ("irq in the header", sm(irq=1), reserved, reserved),
+        ("reserved round bit and format 6", sm(reserved_round=1, fmt=6), reserved, reserved),
+        # Stochastic rounding and formats
+        ("stochastic rounding to E4M3", mx(round=1), training, 0),
+        ("stochastic rounding with FP32 results", sm(round=1), training, 0),
+        ("stochastic rounding and format 6", sm(round=1, fmt=6), training, fmt),
+        ("format 6", sm(fmt=6), fmt, fmt),
+        ("format 8", sm(fmt=8), fmt, fmt),
+        ("format 15", sm(fmt=15), fmt, fmt),
+        ("format 6 and no rows", sm(fmt=6, rows=0), fmt, fmt),
+        # Fields
+        ("no rows", sm(rows=0), field, field),
+        ("no columns", sm(cols=0), field, field),
+        ("flag_mode 3", sm(flag_mode=3), field, field),
+        ("scale +infinity", sm(scale=0x7F800000), field, field),
+        ("scale -infinity", sm(scale=0xFF800000), field, field),
+        ("scale NaN", sm(scale=0x7FC00001), field, field),
+        ("scale -0 and subnormal are finite", sm(scale=0x80000001), 0, 0),
+        ("FP32 result rows overlap", sm(rows=2, dst_pitch=160), field, field),
+        ("one row needs no pitch", sm(rows=1, src_pitch=0, dst_pitch=0), 0, 0),
+        ("MX element rows overlap", mx(rows=2, dst_pitch=32), field, field),
+        ("MX scale rows overlap", mx(rows=2, scale_pitch=1), field, field),
+        ("E2M1 rows of 40 scores fit 32 bytes", mx(fmt=5, cols=40, dst_pitch=32, scale_pitch=2), 0, 0),
+        ("FP32 results leave the scale fields unchecked", sm(scale_addr=0xFFFFF, scale_pitch=0xFFFFF), 0, 0),
+        ("causal 0 leaves q0 and k0 unchecked", sm(q0=0xFFFF, k0=0x1234), 0, 0),
+        ("causal with any positions", sm(causal=1, q0=7, k0=0xFFFF, init=0), 0, 0),
+        # Scratchpad bounds of every range
+        ("scores end at the last byte", sm(src_addr=top - 768), 0, 0),
+        ("scores one word past", sm(src_addr=top - 736), field, field),
+        ("FP32 results end at the last byte", sm(dst_addr=top - 768), 0, 0),
+        ("FP32 results one word past", sm(dst_addr=top - 736), field, field),
+        ("MX elements end at the last byte", mx(dst_addr=top - 256), 0, 0),
+        ("MX elements one word past", mx(dst_addr=top - 224), field, field),
+        ("MX scales end at the last byte", mx(scale_addr=top - 8), 0, 0),
+        ("MX scales one byte past", mx(scale_addr=top - 7), field, field),
+        ("FP32 results leave the scale bounds unchecked", sm(scale_addr=top - 1, scale_pitch=64), 0, 0),
+        ("statistics end at the last byte", sm(stats_addr=top - 128), 0, 0),
+        ("statistics one word past", sm(stats_addr=top - 96), field, field),
+        ("misaligned statistics written up to the last byte", sm(stats_addr=top - 112), align, align),
+        ("misaligned statistics written one byte past", sm(stats_addr=top - 111), field, field),
+        # Statistics against the other ranges
+        ("statistics over the last scores", sm(stats_addr=0x10000 + 640), field, field),
+        ("statistics right after the scores", sm(stats_addr=0x10000 + 768), 0, 0),
+        ("statistics right below the scores", sm(stats_addr=0x10000 - 128), 0, 0),
+        ("statistics over the FP32 results", sm(stats_addr=0x20000 + 0x200), field, field),
+        ("MX scales in the unwritten end of the last vector", mx(scale_addr=0x30000 + 124), field, field),
+        ("MX scales right after the statistics", mx(scale_addr=0x30000 + 128), 0, 0),
+        ("MX elements over the statistics", mx(dst_addr=0x30000 - 128), field, field),
+        ("FP32 results over the scores, in place", sm(dst_addr=0x10000), 0, 0),
+        # Alignment, and fields ahead of it
+        ("scores misaligned", sm(src_addr=0x10010), align, align),
+        ("score pitch misaligned", sm(src_pitch=200), align, align),
+        ("results misaligned", sm(dst_addr=0x20008), align, align),
+        ("result pitch misaligned", sm(dst_pitch=200), align, align),
+        ("statistics misaligned", sm(stats_addr=0x30004), align, align),
+        ("MX scales at any alignment", mx(scale_addr=0x28003, scale_pitch=3), 0, 0),
+        ("no rows ahead of misaligned scores", sm(rows=0, src_addr=0x10010), field, field),
+        # VEC row scale
+        ("row scale alpha", rs(rowscale=1), 0, 0),
+        ("row scale recip with scale, bias and residual", rs(rowscale=2, ops=7, res_addr=0x44000, res_pitch=64,
+                                                              scale_addr=0x48000, bias_addr=0x48100), 0, 0),
+        ("rowscale 3", rs(rowscale=3), field, field),
+        ("rowscale 3 ahead of misaligned statistics", rs(rowscale=3, stats_addr=0x60004), field, field),
+        ("alpha with misaligned statistics", rs(rowscale=1, stats_addr=0x60010), align, align),
+        ("recip with misaligned statistics", rs(rowscale=2, stats_addr=0x60001), align, align),
+        ("no row scale leaves stats_addr unchecked", rs(rowscale=0, stats_addr=0x60004), 0, 0),
+        ("no row scale leaves its reserved bits unchecked", rs(rowscale=0, reserved_stats=1), 0, 0),
+        ("alpha with reserved bits of stats_addr", rs(rowscale=1, reserved_stats=1), reserved, reserved),
+        ("reserved bit beside rowscale", rs(reserved_ops=1), reserved, reserved),
+        ("scale disabled leaves its reserved bits unchecked", rs(ops=0, reserved_scale=1), 0, 0),
+        ("scale enabled with reserved bits", rs(ops=1, scale_addr=0x48000, reserved_scale=1), reserved, reserved),
+        ("alpha of 8 rows ends at the last byte", rs(rows=8, stats_addr=top - 96), 0, 0),
+        ("alpha of 8 rows one word past", rs(rows=8, stats_addr=top - 64), field, field),
+        ("recip of 4 rows ends 16 bytes below the top", rs(rowscale=2, rows=4, stats_addr=top - 128), 0, 0),
+        ("recip of 4 rows one word past", rs(rowscale=2, rows=4, stats_addr=top - 96), field, field),
+        ("alpha of 4 rows below the top where recip is past it", rs(rowscale=1, rows=4, stats_addr=top - 96), 0, 0),
+    ]
+
+
+@cocotb.test()
+async def cmd_softmax_decode(dut):
+    """Every SOFTMAX legality rule and the VEC row-scale rules in the order of the error codes,
+    each illegal descriptor followed by a legal one, with the footprint of every legal one."""
+    h, jobs = await start(dut, 151, log2=9, budget=60000)
+    build = await h.rd("BUILD")
+    training = build & 1
+    assert build & 2, f"BUILD {build:#x} does not show SOFTMAX"
+    dut._log.info("%s build", "training" if training else "inference")
+    legal_after = softmax(0x10000, 0x20000, 0x30000, fmt=2, scale_addr=0x28000)
+    built = []
+    for label, desc, code_inference, code_training in softmax_decode_cases():
+        expected = code_training if training else code_inference
+        model_code = model_check(desc, training)
+        assert model_code == expected, f"{label}: the legality table gives {expected:#x}, the model {model_code:#x}"
+        job = jobs.make([desc])
+        jobs.write(job)
+        built.append((label, desc, expected, job))
+        if expected:
+            follow = jobs.make([legal_after])
+            jobs.write(follow)
+            built.append(("legal SOFTMAX after " + label, legal_after, 0, follow))
+    assert 3 * len(built) <= h.ring_entries, "the jobs do not fit the ring"
+    await h.doorbell()
+    await h.wait_head(jobs.end(built[-1][3]), limit=60000)
+    dut._log.info("%d jobs ran in %d cycles", len(built), h.cycle)
+
+    for label, desc, expected, job in built:
+        if expected:
+            jobs.check_aborted(job, 1, expected, index=1, none_after=True)
+        else:
+            jobs.check_ok(job)
+            entry = next(e for e in h.decoded if e["desc"] == desc_int(desc))
+            seen = entry_footprint(entry)
+            wanted = spec_footprint(desc)
+            assert seen == wanted, f"{label}: footprint {seen}, expected {wanted}"
+        dut._log.info("%s: %s", label, f"code {expected:#x}" if expected else "legal, footprint matches")
+    check_with_model(h, [b[3] for b in built], dut._log, training=bool(training))
+    await finish(h, jobs, [b[3] for b in built if not b[2]], dut._log)
+
+
+@cocotb.test()
+async def cmd_softmax_footprint(dut):
+    """A VEC that scales by statistics waits for the SOFTMAX that writes them, a SOFTMAX waits for
+    the VEC that reads its statistics and for writes into its whole statistics range, also with
+    init, and disjoint work overlaps."""
+    h, jobs = await start(dut, 157, budget=8000)
+    for e in h.engines:
+        e.done_delay = (30, 60)
+        e.accept_prob = 1.0
+    quant = dict(fmt=2, rows=1, cols=32, src_pitch=128, dst_pitch=32, scale_pitch=1)
+    # Each footprint is one range from the lowest to the highest byte, so each descriptor keeps
+    # its ranges close together
+    body = [
+        # 0: statistics of 8 rows at 0x14000 to 0x1407F
+        softmax(0x10000, 0x12000, 0x14000, rows=8),
+        # 1: alpha of those statistics, 2: recip of others, at 0x24060 to 0x2407F
+        vec_rowscale(0x15000, 0x16000, 0x14000, rowscale=1, rows=8),
+        vec_rowscale(0x25000, 0x26000, 0x24000, rowscale=2, rows=8),
+        # 3: statistics of 4 rows at 0x24000 to 0x2407F, over the recip that 2 reads
+        softmax(0x20000, 0x22000, 0x24000, rows=4),
+        # 4: disjoint from 3, 5: a scale byte in the unwritten end of the last vector of 3
+        enc.Quant(src_addr=0x2D000, dst_addr=0x2C020, scale_addr=0x2C000, **quant),
+        enc.Quant(src_addr=0x2B000, dst_addr=0x24080, scale_addr=0x2407F, **quant),
+        # 6: results at 0x32000, 7: statistics there, with init
+        vec(0x30000, 0x32000, rows=1, cols=8),
+        softmax(0x34000, 0x36000, 0x32000, rows=4, init=1),
+    ]
+    job = jobs.make(body)
+    jobs.write(job)
+    await h.doorbell()
+    await h.wait_head(jobs.end(job))
+    jobs.check_ok(job)
+    vq = jobs.issued_of(job, 2)
+    dut._log.info("issue and retire cycles: %s", [(e["index"], e["issue"], e["done"]) for e in vq])
+    assert vq[1]["issue"] > vq[0]["done"], "VEC scaled by alpha before the SOFTMAX that writes it retired"
+    assert vq[2]["issue"] < vq[1]["done"], "VEC on other statistics did not overlap the one before"
+    assert vq[3]["issue"] > vq[2]["done"], "SOFTMAX wrote statistics that a VEC still reads"
+    assert vq[4]["issue"] < vq[3]["done"], "disjoint QUANT did not overlap the SOFTMAX"
+    assert vq[5]["issue"] > vq[3]["done"], "QUANT wrote into the statistics range of a SOFTMAX in flight"
+    assert vq[7]["issue"] > vq[6]["done"], "SOFTMAX with init did not wait for a write into its statistics"
+    check_hazards(h)
+    check_with_model(h, [job], dut._log)
+    await finish(h, jobs, [job], dut._log)
