@@ -370,13 +370,16 @@ the row factors of each stripe ahead of its rows, on the read ports that the
 source and residual words leave free, so they cost no cycle without a
 residual add. With a residual add every port carries source and residual
 words, and the factors cost one cycle per 32 rows of each stripe, in which
-four factor words are read. A row takes 25 cycles from the datapath's input register to its
-writes (29 with ``rowscale``): four for each multiply, five for each add and
-ten for the activation, which is a polynomial followed by a multiply. Every stage takes a new row each cycle. A QUANT with ``axis``
-0 takes one cycle per 16 elements of the padded rows. The engine keeps 16 reads in
-flight on each read port, so both rates hold while the scratchpad grants
-the engine's ports every cycle and returns read data within about 12
-cycles.
+four factor words are read. A row takes 25 cycles from the datapath's input
+register to its writes (29 with ``rowscale``): four for each multiply, five
+for each add and ten for the activation, which is a polynomial followed by a
+multiply. Every stage takes a new row each cycle. A row without the row
+scale that follows rows with it closely, while they are still in the
+row-scale multiply, takes the 29-cycle path too, so that rows leave in
+order. A QUANT with ``axis`` 0 takes one cycle per 16 elements of the padded
+rows. The engine keeps 16 reads in flight on each read port, so both rates
+hold while the scratchpad grants the engine's ports every cycle and returns
+read data within about 12 cycles.
 
 A QUANT with ``axis`` 1 reads the source in tiles of 32 rows by 8 columns
 (one word per row), two rows per cycle on two read ports, into one of two
@@ -392,9 +395,10 @@ A chain of descriptors loses one cycle at each boundary. A descriptor's
 writes can go out while the one before it still waits for its write
 completions, because each write port counts its completions in the order it
 accepted the writes. A QUANT that follows a VEC waits until the VEC's last
-row has passed 16 of its 25 stages, and a VEC that follows a column-axis
-QUANT waits until the tile buffers have drained. The results of the two
-datapaths therefore reach the write ports in descriptor order.
+row has passed 16 of its 25 stages (20 of 29 through the row scale), and a
+VEC that follows a column-axis QUANT waits until the tile buffers have
+drained. The results of the two datapaths therefore reach the write ports in
+descriptor order.
 
 The table gives the cycles from the first issue to the last retirement in
 the unit testbench, with every port ready, read data back in 6 to 10 cycles
@@ -409,6 +413,8 @@ QUANT 64 x 256 to E4M3, ``axis`` 1          1,072  1,024
 QUANT 256 x 64 to E3M2, ``axis`` 1          1,072  1,024
 QUANT 512 x 32 to E4M3, ``axis`` 1          1,074  1,024
 VEC 64 x 128 with scale, bias and residual  567    528
+VEC 64 x 128 with scale, bias, ``rowscale`` 570    528
+As above, with a residual add               588    544
 16 QUANTs of 4 x 64 to E4M3                 305    256
 16 VECs of 16 x 16 with residual            318    256
 8 QUANTs and 8 VECs as above, in turn       417    256
