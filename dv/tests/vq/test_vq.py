@@ -648,35 +648,16 @@ async def rate(dut):
 
 ROWSCALE_ALPHA = 1
 ROWSCALE_RECIP = 2
-ROWSCALE_LSB = 32 + 5
-STATS_ADDR_LSB = 11 * 32
 
 
-class RowScaleVec:
-    """A VEC with a row scale: the fields of a plain VEC plus rowscale and stats_addr, which
-    this class encodes itself."""
+def factor_addr(desc):
+    """The alpha (k = 2) or recip (k = 3) vector at stats_addr + k * V."""
+    vector_bytes = 32 * -(-4 * desc.rows // 32)
+    return desc.stats_addr + (desc.rowscale + 1) * vector_bytes
 
-    opcode = enc.OP_VEC
 
-    def __init__(self, vec, rowscale, stats_addr):
-        self.vec = vec
-        self.rowscale = rowscale
-        self.stats_addr = stats_addr
-
-    def __getattr__(self, name):
-        return getattr(self.vec, name)
-
-    def to_int(self):
-        return self.vec.to_int() | self.rowscale << ROWSCALE_LSB | self.stats_addr << STATS_ADDR_LSB
-
-    def factor_addr(self):
-        """The alpha (k = 2) or recip (k = 3) vector at stats_addr + k * V."""
-        vector_bytes = 32 * -(-4 * self.rows // 32)
-        return self.stats_addr + (self.rowscale + 1) * vector_bytes
-
-    def factor_range(self):
-        start = self.factor_addr()
-        return start, start + 4 * self.rows
+def row_scaled(desc):
+    return desc.opcode == enc.OP_VEC and desc.rowscale in (ROWSCALE_ALPHA, ROWSCALE_RECIP)
 
 
 def factor_values(rng, count, special):
@@ -702,26 +683,28 @@ def rowscale_case(bench, rng, ops, rows, cols, base, rowscale, special=True, reg
                   flag_mode=1):
     """A row-scaled VEC over its own region, with every statistics vector filled, so that a
     factor read from the wrong vector or past the row changes the result."""
-    desc = RowScaleVec(vec_desc(ops, rows, cols, base, flag_mode=flag_mode, region=region),
-                       rowscale, base + 3 * region + 0x2000)
-    vec_fill(bench, rng, desc.vec, special=special)
+    desc = vec_desc(ops, rows, cols, base, flag_mode=flag_mode, region=region)
+    desc.rowscale = rowscale
+    desc.stats_addr = base + 3 * region + 0x2000
+    vec_fill(bench, rng, desc, special=special)
     vector_bytes = 32 * -(-4 * rows // 32)
     assert 4 * vector_bytes <= region - 0x2000, "statistics overlap the next region"
     noise = rng.standard_normal(vector_bytes).astype(np.float32) * 1e3
     bench.spm.write(desc.stats_addr, noise.tobytes())
     factors = factor_values(rng, rows, special)
-    bench.spm.write(desc.factor_addr(), factors.tobytes())
+    bench.spm.write(factor_addr(desc), factors.tobytes())
     return desc
 
 
 def apply_rowscale(desc, spm):
-    """The row scale as the specification gives it, then the other operations by the model.
+    """The row scale as the specification gives it, by the test's own FP32 product, then the
+    other operations by the model's arithmetic.
 
     Returns the reported flags and error code like apply_model.
     """
     rows, cols = desc.rows, desc.cols
     src, defined = model_vec.read_matrix(spm, desc.src_addr, desc.src_pitch, rows, cols)
-    factors = np.frombuffer(spm.read(desc.factor_addr(), 4 * rows), dtype=np.float32)
+    factors = np.frombuffer(spm.read(factor_addr(desc), 4 * rows), dtype=np.float32)
     scaled, mul_flags = model_vec.fp32_mul(src, np.broadcast_to(factors[:, None], src.shape))
     ops = desc.ops
     scale = bias = res = None
@@ -746,22 +729,25 @@ def rowscale_written(desc, spm):
 
 
 async def run_rowscale(dut, bench, descs, training=False, seed=0):
-    """run_and_compare for a list that holds row-scaled VECs among plain descriptors."""
+    """run_and_compare for a list that holds row-scaled VECs among plain descriptors, whose
+    expected results come from the test's own row scale and are held against the model's."""
     model_spm = bench.spm.copy()
+    reference_spm = bench.spm.copy()
     expected = []
     for index, desc in enumerate(descs):
-        if isinstance(desc, RowScaleVec):
+        reference = apply_model(desc, reference_spm, training, seed, index + 1)
+        if row_scaled(desc):
             expected.append(apply_rowscale(desc, model_spm))
+            assert reference == expected[-1], f"the model gives {reference} for {desc}, the test {expected[-1]}"
         else:
             expected.append(apply_model(desc, model_spm, training, seed, index + 1))
+    assert (reference_spm.data == model_spm.data).all(), "the model's image differs from the test's own"
     for index, desc in enumerate(descs):
-        if isinstance(desc, RowScaleVec):
+        if row_scaled(desc):
             bench.expect_written(desc, rowscale_written(desc, model_spm))
-            bench.submit(desc, index + 1, seed)
-            bench.read_ranges[id(desc)].append(desc.factor_range())
         else:
             bench.expect_written(desc, written_bytes(desc, model_spm, training))
-            bench.submit(desc, index + 1, seed)
+        bench.submit(desc, index + 1, seed)
     await bench.drain()
     for done, (flags, code) in zip(bench.dones[-len(descs):], expected):
         assert done["code"] == code, f"done code {done['code']:#x}, expected {code:#x}"
@@ -811,7 +797,7 @@ async def rowscale_ops(dut):
                                  flag_mode=mode)
             bench.spm.write(desc.src_addr, np.array([x] * 5, dtype=np.float32).tobytes())
             bench.spm.write(desc.src_addr + desc.src_pitch, np.array([1.0] * 5, dtype=np.float32).tobytes())
-            bench.spm.write(desc.factor_addr(), np.array([v, 0.5], dtype=np.float32).tobytes())
+            bench.spm.write(factor_addr(desc), np.array([v, 0.5], dtype=np.float32).tobytes())
             flags, code = (await run_rowscale(dut, bench, [desc]))[0]
             assert flags == want, f"{label}: expected flags {want:#x}, the specification gives {flags:#x}"
             assert code == (ERR_FP_TRAP if mode == 2 and want & 3 else 0)
@@ -835,7 +821,7 @@ async def rowscale_stream(dut):
                                  base, int(rng.integers(1, 3)), special=bool(rng.integers(0, 2)),
                                  region=0x3000)
             if i == 3:
-                desc.vec.dst_addr = desc.vec.src_addr
+                desc.dst_addr = desc.src_addr
         elif kind == 2:
             ops = int(rng.choice([1, 3, 4, 7, 16]))
             desc = vec_desc(ops, int(rng.integers(1, 12)), int(rng.integers(1, 40)), base)
@@ -846,14 +832,13 @@ async def rowscale_stream(dut):
             fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
         descs.append(desc)
     await run_rowscale(dut, bench, descs)
-    kinds = sum(isinstance(d, RowScaleVec) for d in descs)
+    kinds = sum(row_scaled(d) for d in descs)
     log(dut, f"{len(descs)} descriptors, {kinds} of them row-scaled: match in {bench.cycle} cycles")
 
     # Abort in the middle of a row-scaled VEC, then run one from a fresh factor buffer
     desc = rowscale_case(bench, rng, enc.VEC_RESIDUAL, 60, 40, 0xE0000, ROWSCALE_RECIP, special=False,
                          region=0x4000)
     bench.submit(desc, 1)
-    bench.read_ranges[id(desc)].append(desc.factor_range())
     await bench.run(50)
     await bench.abort_and_wait()
     bench.dones.clear()

@@ -12,6 +12,7 @@ from test_vq import (
     log,
     quant_desc,
     quant_source,
+    rowscale_case,
     run_and_compare,
     vec_desc,
     vec_fill,
@@ -23,7 +24,8 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 @cocotb.test()
 async def abort_states(dut):
-    """Abort 0 to 23 cycles after a VEC, a QUANT and, in training, a column QUANT are offered."""
+    """Abort 0 to 23 cycles after a VEC, a QUANT, a row-scaled VEC and, in training, a column QUANT
+    are offered."""
     bench = Bench(dut, seed=SEED, stall=0.2)
     await bench.start()
     rng = np.random.default_rng(SEED)
@@ -35,6 +37,8 @@ async def abort_states(dut):
     quant = quant_desc(2, 4, 64, 0x70000, 0x78000, 0x7C000)
     fill_fp32(bench.spm, quant.src_addr, quant.src_pitch, quant_source(rng, 4, 64))
     cases.append(("QUANT", quant))
+    scaled = rowscale_case(bench, rng, 7, 40, 20, 0xB0000, 2, special=False)
+    cases.append(("row-scaled VEC with residual", scaled))
     if TRAINING:
         column, source = column_case(rng, 3, 40, 20, 0x00000, stochastic=True)
         fill_fp32(bench.spm, column.src_addr, column.src_pitch, source)
