@@ -12,6 +12,7 @@ from test_vq import (
     log,
     quant_desc,
     quant_source,
+    rowscale_case,
     run_and_compare,
     smx_fill,
     smx_layout,
@@ -25,7 +26,8 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 @cocotb.test()
 async def abort_states(dut):
-    """Abort 0 to 23 cycles after a VEC, a QUANT, a SOFTMAX and, in training, a column QUANT are offered."""
+    """Abort 0 to 23 cycles after a VEC, a QUANT, a SOFTMAX, a row-scaled VEC and, in training, a
+    column QUANT are offered."""
     bench = Bench(dut, seed=SEED, stall=0.2)
     await bench.start()
     rng = np.random.default_rng(SEED)
@@ -40,6 +42,8 @@ async def abort_states(dut):
     softmax, _ = smx_layout(0x20000, 5, 40, fmt=2, init=0)
     smx_fill(bench, rng, softmax)
     cases.append(("SOFTMAX", softmax))
+    scaled = rowscale_case(bench, rng, 7, 40, 20, 0xB0000, 2, special=False)
+    cases.append(("row-scaled VEC with residual", scaled))
     if TRAINING:
         column, source = column_case(rng, 3, 40, 20, 0x00000, stochastic=True)
         fill_fp32(bench.spm, column.src_addr, column.src_pitch, source)
