@@ -62,10 +62,26 @@ module dv_cmd_decode_result
     return result;
   endfunction
 
+  // Two scratchpad ranges share a byte
+  function automatic logic dv_cmd_overlap(
+      input logic [SPM_ADDR_W-1:0] a_lo, input logic [SPM_ADDR_W-1:0] a_hi,
+      input logic [SPM_ADDR_W-1:0] b_lo, input logic [SPM_ADDR_W-1:0] b_hi);
+    return (a_lo <= b_hi) && (b_lo <= a_hi);
+  endfunction
+
   // Slot ranges first, then the convolution input ranges
   dv_cmd_range_t [RANGES-1:0] ranges;
+  dv_cmd_range_t [RANGES-1:0] fp_ranges;
 
   assign ranges = {input_range_s8, range_s8};
+
+  // The softmax statistics range runs to the end of the word that holds the last byte written
+  always_comb begin
+    fp_ranges = ranges;
+    if (info_s8.stats) begin
+      fp_ranges[STATS_SLOT].hi[4:0] = 5'h1F;
+    end
+  end
 
   always_comb begin
     logic bound_bad;
@@ -74,6 +90,7 @@ module dv_cmd_decode_result
     logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_lo;
     logic [RANGES-1:0][SPM_ADDR_W-1:0] wr_hi;
     logic plane_bad;
+    logic stats_bad;
     dv_cmd_chk_t chk;
     dv_footprint_t fp;
 
@@ -90,6 +107,21 @@ module dv_cmd_decode_result
     end
     plane_bad = info_s8.plane.en && ((SLOT_PROD_W + 1)'(info_s8.plane.stride) < row_ext_s8);
 
+    // Softmax statistics against the scores, elements and scales; a range past the top has
+    // already failed its bound, so the low bits suffice
+    stats_bad = 1'b0;
+    for (int k = 0; k < STATS_SLOT; k++) begin
+      if (range_s8[k].rd || range_s8[k].wr) begin
+        stats_bad = stats_bad || dv_cmd_overlap(
+          fp_ranges[STATS_SLOT].base[SPM_ADDR_W-1:0],
+          fp_ranges[STATS_SLOT].hi[SPM_ADDR_W-1:0],
+          range_s8[k].base[SPM_ADDR_W-1:0],
+          range_s8[k].hi[SPM_ADDR_W-1:0]
+        );
+      end
+    end
+    stats_bad = stats_bad && info_s8.stats;
+
     // Union of the scratchpad ranges on each side
     fp = '0;
     for (int k = 0; k < RANGES; k++) begin
@@ -97,15 +129,15 @@ module dv_cmd_decode_result
       rd_hi[k] = '0;
       wr_lo[k] = SPM_TOP;
       wr_hi[k] = '0;
-      if (ranges[k].rd && !ranges[k].mem) begin
+      if (fp_ranges[k].rd && !fp_ranges[k].mem) begin
         fp.spm_rd_en = 1'b1;
-        rd_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
-        rd_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
+        rd_lo[k] = fp_ranges[k].base[SPM_ADDR_W-1:0];
+        rd_hi[k] = fp_ranges[k].hi[SPM_ADDR_W-1:0];
       end
-      if (ranges[k].wr && !ranges[k].mem) begin
+      if (fp_ranges[k].wr && !fp_ranges[k].mem) begin
         fp.spm_wr_en = 1'b1;
-        wr_lo[k] = ranges[k].base[SPM_ADDR_W-1:0];
-        wr_hi[k] = ranges[k].hi[SPM_ADDR_W-1:0];
+        wr_lo[k] = fp_ranges[k].base[SPM_ADDR_W-1:0];
+        wr_hi[k] = fp_ranges[k].hi[SPM_ADDR_W-1:0];
       end
     end
     fp.spm_rd_lo = dv_cmd_min(rd_lo);
@@ -130,7 +162,7 @@ module dv_cmd_decode_result
     end
 
     chk = info_s8.chk;
-    chk.field = chk.field || bound_bad || plane_bad;
+    chk.field = chk.field || bound_bad || plane_bad || stats_bad;
 
     entry_next_s9.desc = info_s8.desc;
     entry_next_s9.ring_index = info_s8.ring_index;

@@ -2,6 +2,10 @@
 
 package dv_smx_pkg;
 
+  // Each softmax block uses part of these constants, so a block linted alone
+  // leaves some unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // Datapath sizes
   localparam int unsigned SMX_LANES = 16;
   localparam int unsigned Y_W = 48;
@@ -11,6 +15,31 @@ package dv_smx_pkg;
   localparam int unsigned POW_EXP_W = 10;
   localparam int unsigned SUM_W = 45;
   localparam int unsigned PARTIALS = 4;
+
+  // Power-of-two input T = t * 2^24, with a 26-bit integer part
+  localparam int unsigned T_W = Y_W + 2;
+
+  // Powers with an exponent n below this are taken as zero
+  localparam int signed POW_N_MIN = -512;
+
+  // Latencies in enabled cycles
+  localparam int unsigned CONST_LAT = 4;
+  localparam int unsigned SCORE_LAT = 3;
+  localparam int unsigned POW2_LAT = 4;
+  localparam int unsigned PATH_LAT = 14;
+
+  // Row path latencies in enabled cycles
+  localparam int unsigned FADD_LAT = 3;
+  localparam int unsigned MERGE_LAT = FADD_LAT + 1;
+  localparam int unsigned PARTIALS_LAT = MERGE_LAT + 1;
+  localparam int unsigned RECIP_LAT = 7;
+  localparam int unsigned ROWEND_LAT = 3 * MERGE_LAT + RECIP_LAT;
+
+  // Bounds of a maximum taken from an old FP32 statistic, +-2^23
+  localparam int signed M_LIMIT = 1 << 23;
+
+  // Canonical NaN of every statistic
+  localparam logic [31:0] SMX_QNAN = 32'h7FC0_0000;
 
   // Largest fixed-point score magnitude, 2^47 - 1 units of 2^-24
   localparam logic [Y_W-2:0] Y_MAX = '1;
@@ -46,18 +75,21 @@ package dv_smx_pkg;
 
   // Scale constant c = scale * log2(e): sig * 2^exp, sig with its top bit set
   typedef struct packed {
-    logic                  zero;
-    logic                  sign;
-    logic [31:0]           sig;
-    logic signed [9:0]     exp;
+    logic              zero;
+    logic              sign;
+    logic [31:0]       sig;
+    logic signed [9:0] exp;
   } dv_smx_const_t;
 
   // Power of two P * 2^(n - 23); zero when the power is 0
   typedef struct packed {
-    logic                          zero;
-    logic [POW_W-1:0]              sig;
-    logic signed [POW_EXP_W-1:0]   exp;
+    logic                        zero;
+    logic [POW_W-1:0]            sig;
+    logic signed [POW_EXP_W-1:0] exp;
   } dv_smx_pow_t;
+
+  // Empty pair (-Inf, +0), the identity of a merge
+  localparam dv_smx_pair_t SMX_PAIR_EMPTY = '{m: '{cls: SMX_NEG_INF, value: '0}, d: '0};
 
   // Row statistics that the output pass and the writes need
   typedef struct packed {
@@ -68,5 +100,41 @@ package dv_smx_pkg;
     logic [31:0] recip;
     logic        invalid;
   } dv_smx_row_t;
+
+  // Engine: rows per group and the row statistics kept for two groups
+  localparam int unsigned SMX_GROUP_ROWS = 16;
+  localparam int unsigned SMX_ENTRIES = 2 * SMX_GROUP_ROWS;
+  localparam int unsigned SMX_ENTRY_W = $clog2(SMX_ENTRIES);
+  localparam int unsigned SMX_STATS = 4;
+  localparam int unsigned SMX_ROW_W = 16;
+  localparam int unsigned SMX_CHUNK_W = 12;
+
+  // Pass of a chunk
+  typedef enum logic {
+    SMX_PASS_STATS = 1'b0,
+    SMX_PASS_OUT   = 1'b1
+  } dv_smx_pass_e;
+
+  // Read group tag, kept beside the group until its words are back
+  typedef struct packed {
+    dv_smx_pass_e         pass;
+    logic [SMX_ROW_W-1:0] row;
+    logic                 row_first;
+    logic                 row_last;
+    logic                 old_load;
+    logic                 desc_last;
+    logic [SMX_LANES-1:0] lanes;
+    logic [SMX_LANES-1:0] masked;
+  } dv_smx_rtag_t;
+
+  // Tag that travels through the datapath
+  typedef struct packed {
+    dv_smx_pass_e           pass;
+    logic                   row_first;
+    logic                   row_last;
+    logic                   desc_last;
+    logic [SMX_ENTRY_W-1:0] entry;
+    logic [SMX_LANES-1:0]   lanes;
+  } dv_smx_ptag_t;
 
 endpackage

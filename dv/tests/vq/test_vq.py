@@ -4,11 +4,14 @@ import os
 
 import cocotb
 import ml_dtypes
+from cocotb.triggers import ReadOnly, RisingEdge
 import numpy as np
 
 from checks import gelu as gelu_check
+from checks import softmax as softmax_check
 from model import encode as enc
-from model.errors import ERR_FP_TRAP
+from model import vec as model_vec
+from model.errors import ERR_FP_TRAP, TrapError
 from vq_bench import Bench, apply_model, fill_fp32, written_bytes
 
 TRAINING = int(os.environ.get("VQ_TRAINING", "0"))
@@ -639,3 +642,586 @@ async def rate(dut):
     ideal = len(descs) * 16
     log(dut, f"8 QUANTs and 8 VECs in turn: {chain_cycles} cycles to retire the last, "
              f"{ideal} ideal")
+
+
+# SOFTMAX
+
+SPM_SIZE = 1 << 20
+SMX_FP32 = 7
+
+
+def smx_layout(base, rows, cols, fmt=SMX_FP32, src_extra=0, dst_extra=0, scale_extra=0, scale_skew=0,
+               **fields):
+    """A SOFTMAX with its source, results, scales and statistics placed one after another from base."""
+    src_pitch = 32 * (-(-4 * cols // 32) + src_extra)
+    addr = base
+    src = addr
+    addr += rows * src_pitch
+    if fmt == SMX_FP32:
+        dst_pitch = 32 * (-(-4 * cols // 32) + dst_extra)
+        scale_addr, scale_pitch = 0, 0
+    else:
+        nb = -(-cols // 32)
+        dst_pitch = 32 * (-(-nb * BLOCK_BYTES[fmt] // 32) + dst_extra)
+        scale_pitch = nb + scale_extra
+    dst = addr
+    addr += rows * dst_pitch
+    if fmt != SMX_FP32:
+        scale_addr = addr + scale_skew
+        addr = -(-(scale_addr + rows * scale_pitch) // 32) * 32
+    stats = addr
+    addr += 4 * enc.stats_vector_bytes(rows)
+    assert addr <= SPM_SIZE, "SOFTMAX test layout past the scratchpad"
+    fields.setdefault("scale", 0.125)
+    fields.setdefault("flag_mode", 1)
+    desc = enc.softmax_descriptor(rows, cols, src, dst, stats, fmt=fmt, src_pitch=src_pitch,
+                                  dst_pitch=dst_pitch, scale_addr=scale_addr, scale_pitch=scale_pitch,
+                                  **fields)
+    return desc, addr
+
+
+def smx_scores(rng, rows, cols, spread=8.0):
+    """Gaussian scores with a row offset, so that rows have different maxima."""
+    offset = rng.standard_normal((rows, 1)) * 30.0
+    return (rng.standard_normal((rows, cols)) * spread + offset).astype(np.float32)
+
+
+def smx_old_stats(rng, rows, special=False):
+    """Old M and d vectors: integers and fractions, and with special set, infinities, NaN and zeros."""
+    m_old = np.round(rng.standard_normal(rows) * 40.0) + rng.choice([0.0, 0.25, -0.5], rows)
+    d_old = np.abs(rng.standard_normal(rows) * 4.0) + 0.5
+    if special:
+        pick = rng.random(rows)
+        m_old[pick < 0.1] = -np.inf
+        d_old[pick < 0.1] = 0.0
+        m_old[(pick >= 0.1) & (pick < 0.15)] = np.inf
+        m_old[(pick >= 0.15) & (pick < 0.2)] = np.nan
+        d_old[(pick >= 0.2) & (pick < 0.25)] = np.nan
+        m_old[(pick >= 0.25) & (pick < 0.3)] = 3.0e38
+        m_old[(pick >= 0.3) & (pick < 0.35)] = -3.0e38
+        d_old[(pick >= 0.35) & (pick < 0.4)] = 1.0e-40
+        d_old[(pick >= 0.4) & (pick < 0.45)] = 3.0e38
+    return m_old.astype(np.float32), d_old.astype(np.float32)
+
+
+def smx_fill(bench, rng, desc, scores=None, special_stats=False):
+    """Write the scores and, without init, old M and d vectors."""
+    if scores is None:
+        scores = smx_scores(rng, desc.rows, desc.cols)
+    fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, scores)
+    if not desc.init:
+        m_old, d_old = smx_old_stats(rng, desc.rows, special_stats)
+        vector = enc.stats_vector_bytes(desc.rows)
+        bench.spm.write(desc.stats_addr, m_old.tobytes())
+        bench.spm.write(desc.stats_addr + vector, d_old.tobytes())
+    return scores
+
+
+def smx_read_fp32(spm, addr, pitch, rows, cols):
+    return np.stack([np.frombuffer(spm.read(addr + r * pitch, 4 * cols), dtype=np.float32)
+                     for r in range(rows)])
+
+
+def smx_accuracy(spm, desc, scores):
+    """Errors of an init and norm FP32 SOFTMAX against the float64 softmax, rows with a visible score."""
+    got = smx_read_fp32(spm, desc.dst_addr, desc.dst_pitch, desc.rows, desc.cols)
+    scale = float(np.uint32(desc.scale).view(np.float32))
+    r = np.arange(desc.rows)[:, None]
+    c = np.arange(desc.cols)[None, :]
+    masked = (desc.k0 + c > desc.q0 + r) if desc.causal else np.zeros(got.shape, dtype=bool)
+    visible = ~masked.all(axis=1)
+    return softmax_check.check_output(got[visible], scores[visible], scale, masked[visible])
+
+
+@cocotb.test()
+async def softmax_fp32(dut):
+    """SOFTMAX to FP32 with and without init, norm and causal, rows of 1 to 300 scores."""
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    rng = np.random.default_rng(81)
+    shapes = [(1, 1), (3, 7), (5, 16), (17, 17), (9, 33), (20, 64), (33, 100), (4, 255), (6, 300),
+              (40, 24), (2, 129), (90, 16), (200, 8)]
+    worst = 0.0
+    for i, (rows, cols) in enumerate(shapes):
+        init, norm, causal = int(i % 3 != 1), int(i % 2 == 0), int(i % 3 == 2)
+        desc, _ = smx_layout(0x10000, rows, cols, init=init, norm=norm, causal=causal,
+                             q0=int(rng.integers(0, 40)) + cols // 2, k0=int(rng.integers(0, 40)),
+                             scale=float(rng.choice([0.125, 1.0, 0.0883883])),
+                             src_extra=int(rng.integers(0, 2)), dst_extra=int(rng.integers(0, 2)))
+        scores = smx_fill(bench, rng, desc)
+        await run_and_compare(dut, bench, [desc])
+        note = ""
+        if init and norm:
+            errors = smx_accuracy(bench.spm, desc, scores)
+            worst = max(worst, errors.relative)
+            note = f", largest relative error {errors.relative:.2e} against float64"
+            assert errors.failures == 0, f"SOFTMAX output outside the accuracy limits: {errors}"
+        log(dut, f"SOFTMAX FP32 {rows}x{cols} init {init} norm {norm} causal {causal}: matches the "
+                 f"model{note}")
+    log(dut, f"largest relative error of the normalized results: {worst:.2e} (limit 2^-16)")
+
+
+@cocotb.test()
+async def softmax_chain(dut):
+    """A chain over three key tiles leaves the statistics of the whole row, in place and MX."""
+    bench = Bench(dut, seed=82, stall=0.1)
+    await bench.start()
+    rng = np.random.default_rng(82)
+    rows, tile = 24, 48
+    scores = smx_scores(rng, rows, 3 * tile)
+    stats = None
+    for j in range(3):
+        fmt = SMX_FP32 if j != 1 else 2
+        desc, _ = smx_layout(0x20000 + j * 0x10000, rows, tile, fmt=fmt, init=int(j == 0),
+                             causal=1, q0=100, k0=j * tile, scale=0.25)
+        if stats is None:
+            stats = desc.stats_addr
+        # Every tile shares the statistics vectors of the first
+        desc.stats_addr = stats
+        fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, scores[:, j * tile:(j + 1) * tile])
+        if j == 2:
+            desc.dst_addr = desc.src_addr
+        await run_and_compare(dut, bench, [desc])
+        log(dut, f"tile {j}: matches the model")
+    vector = enc.stats_vector_bytes(rows)
+    m = np.frombuffer(bench.spm.read(stats, 4 * rows), dtype=np.float32).astype(np.float64)
+    d = np.frombuffer(bench.spm.read(stats + vector, 4 * rows), dtype=np.float32).astype(np.float64)
+    y = scores.astype(np.float64) * 0.25 * np.log2(np.e)
+    c = np.arange(3 * tile)[None, :]
+    r = np.arange(rows)[:, None]
+    y = np.where(c > 100 + r, -np.inf, y)
+    want = np.log2(np.exp2(y - y.max(axis=1, keepdims=True)).sum(axis=1)) + y.max(axis=1)
+    error = np.abs(np.log2(d) + m - want).max()
+    log(dut, f"log2 of the row sums from the statistics: largest error {error:.2e}")
+    assert error < 2.0**-16, "chained statistics do not give the softmax sum of the whole row"
+
+
+@cocotb.test()
+async def softmax_mx(dut):
+    """SOFTMAX to every MX format with partial last blocks, init, norm and causal."""
+    bench = Bench(dut, seed=83)
+    await bench.start()
+    rng = np.random.default_rng(83)
+    for fmt in FORMATS:
+        for cols in rng.choice([1, 20, 32, 40, 77, 96, 129, 300], 3, replace=False):
+            rows, cols = int(rng.integers(1, 20)), int(cols)
+            init, norm, causal = (int(v) for v in rng.integers(0, 2, 3))
+            desc, _ = smx_layout(0x10000, rows, cols, fmt=fmt, init=init, norm=norm, causal=causal,
+                                 q0=int(rng.integers(0, 60)), k0=int(rng.integers(0, 60)),
+                                 dst_extra=int(rng.integers(0, 2)), scale_extra=int(rng.integers(0, 9)),
+                                 scale_skew=int(rng.integers(0, 32)))
+            smx_fill(bench, rng, desc)
+            await run_and_compare(dut, bench, [desc])
+            log(dut, f"SOFTMAX {FORMATS[fmt]} {rows}x{cols} init {init} norm {norm} causal {causal}: "
+                     f"matches the model, flags {bench.dones[-1]['flags']:#x}")
+
+
+@cocotb.test()
+async def softmax_specials(dut):
+    """NaN, infinities, subnormals and huge scores, special old statistics and scales, flags and trap."""
+    bench = Bench(dut, seed=84)
+    await bench.start()
+    rng = np.random.default_rng(84)
+    scales = [0.125, 0.0, 1.0e-40, -0.5, 2.0**100, 3.0e38, -1.0e-3]
+    for i, scale in enumerate(scales):
+        for fmt in (SMX_FP32, int(rng.integers(0, 6))):
+            rows, cols = int(rng.integers(1, 24)), int(rng.integers(1, 80))
+            flag_mode = i % 3
+            desc, _ = smx_layout(0x10000, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                                 norm=int(rng.integers(0, 2)), causal=int(rng.integers(0, 2)),
+                                 q0=int(rng.integers(0, 30)), k0=int(rng.integers(0, 60)),
+                                 scale=scale, flag_mode=flag_mode)
+            smx_fill(bench, rng, desc, scores=special_values(rng, (rows, cols)), special_stats=True)
+            await run_and_compare(dut, bench, [desc])
+            done = bench.dones[-1]
+            log(dut, f"SOFTMAX scale {scale:g} {'FP32' if fmt == SMX_FP32 else FORMATS[fmt]} "
+                     f"{rows}x{cols} flag_mode {flag_mode}: matches the model, code {done['code']:#x} "
+                     f"flags {done['flags']:#x}")
+
+    # A row whose only finite score stays, and one NaN row, under trap
+    desc, _ = smx_layout(0x10000, 2, 20, init=1, flag_mode=2)
+    scores = np.full((2, 20), -np.inf, dtype=np.float32)
+    scores[0, 5] = 3.0
+    scores[1, 7] = np.nan
+    smx_fill(bench, rng, desc, scores=scores)
+    await run_and_compare(dut, bench, [desc])
+    assert bench.dones[-1]["code"] == ERR_FP_TRAP, "a NaN row under trap did not retire with ERR_FP_TRAP"
+    log(dut, "NaN row under flag_mode 2 retires with ERR_FP_TRAP after writing its results")
+
+
+@cocotb.test()
+async def softmax_stream(dut):
+    """SOFTMAX between VEC and QUANT, back to back under port backpressure and random latency."""
+    bench = Bench(dut, seed=85, stall=0.4, read_jitter=11, write_jitter=11)
+    await bench.start()
+    rng = np.random.default_rng(85)
+    descs = []
+    for i in range(12):
+        base = i * 0x14000
+        kind = i % 3
+        if kind == 1:
+            fmt = int(rng.choice([SMX_FP32, 0, 2, 3, 5]))
+            rows, cols = int(rng.integers(1, 40)), int(rng.integers(1, 140))
+            desc, end = smx_layout(base, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                                   norm=int(rng.integers(0, 2)), causal=int(rng.integers(0, 2)),
+                                   q0=int(rng.integers(0, 40)), k0=int(rng.integers(0, 40)),
+                                   flag_mode=int(rng.integers(0, 2)))
+            assert end <= base + 0x14000
+            if fmt == SMX_FP32 and rng.random() < 0.5:
+                desc.dst_addr = desc.src_addr
+            smx_fill(bench, rng, desc)
+        elif kind == 0:
+            ops = int(rng.choice([1, 3, 7, 16]))
+            desc = vec_desc(ops, int(rng.integers(1, 6)), int(rng.integers(1, 60)), base)
+            vec_fill(bench, rng, desc, special=bool(rng.integers(0, 2)))
+        else:
+            fmt = int(rng.integers(0, 6))
+            rows, cols = int(rng.integers(1, 6)), int(rng.integers(1, 130))
+            desc = quant_desc(fmt, rows, cols, base, base + 0x8000, base + 0xC000)
+            fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
+        descs.append(desc)
+
+    # Many groups of short rows, so that the statistics entries are refilled under stalls
+    for base, rows, cols, fmt in ((0xF0000, 100, 20, SMX_FP32), (0xF8000, 70, 3, 5),
+                                  (0xFB000, 90, 16, SMX_FP32)):
+        desc, end = smx_layout(base, rows, cols, fmt=fmt, init=0, norm=1, causal=1, q0=5)
+        assert end <= min(base + 0x8000, SPM_SIZE)
+        if fmt == SMX_FP32:
+            desc.dst_addr = desc.src_addr
+        smx_fill(bench, rng, desc)
+        descs.append(desc)
+    await run_and_compare(dut, bench, descs, training=bool(TRAINING), seed=0x50F7)
+    log(dut, f"{len(descs)} VEC, SOFTMAX and QUANT descriptors in turn: match the model in "
+             f"{bench.cycle} cycles, {bench.reads_checked} word reads inside the read footprints")
+
+
+@cocotb.test()
+async def softmax_abort(dut):
+    """Abort a SOFTMAX in mid-descriptor, reset in mid-SOFTMAX, and run cleanly after each."""
+    bench = Bench(dut, seed=86, stall=0.2)
+    await bench.start()
+    rng = np.random.default_rng(86)
+    for wait, fmt in ((15, SMX_FP32), (90, 2), (260, SMX_FP32), (400, 3)):
+        desc, _ = smx_layout(0x10000, 48, 70, fmt=fmt, init=0)
+        smx_fill(bench, rng, desc)
+        bench.submit(desc, 1)
+        await bench.run(wait)
+        await bench.abort_and_wait()
+        log(dut, f"SOFTMAX aborted after {wait} cycles: idle at cycle {bench.cycle}")
+        desc, _ = smx_layout(0x80000, 20, 40, fmt=int(rng.choice([SMX_FP32, 2])), init=0, norm=1)
+        smx_fill(bench, rng, desc)
+        bench.dones.clear()
+        await run_and_compare(dut, bench, [desc])
+        log(dut, "SOFTMAX after the abort matches the model")
+
+    desc, _ = smx_layout(0x10000, 48, 70, init=1)
+    smx_fill(bench, rng, desc)
+    bench.submit(desc, 1)
+    await bench.run(120)
+    await bench.reset()
+    bench.dones.clear()
+    idle = await bench.step()
+    assert idle, "engine not idle in the first cycle after reset"
+    desc, _ = smx_layout(0x80000, 20, 40, fmt=5, init=1, norm=1)
+    smx_fill(bench, rng, desc)
+    await run_and_compare(dut, bench, [desc])
+    log(dut, "SOFTMAX after a reset in mid-SOFTMAX matches the model")
+
+
+@cocotb.test()
+async def softmax_stochastic(dut):
+    """Training build: SOFTMAX to MX with stochastic rounding against the model's LFSR streams."""
+    assert TRAINING, "stochastic rounding needs the training build (TRAINING=1)"
+    bench = Bench(dut, seed=88, stall=0.2, read_jitter=7)
+    await bench.start()
+    rng = np.random.default_rng(88)
+    descs = []
+    for i, fmt in enumerate(FORMATS):
+        rows, cols = int(rng.integers(1, 12)), int(rng.integers(1, 120))
+        desc, _ = smx_layout(i * 0x20000, rows, cols, fmt=fmt, init=int(rng.integers(0, 2)),
+                             norm=int(rng.integers(0, 2)), round=1)
+        smx_fill(bench, rng, desc)
+        descs.append(desc)
+    await run_and_compare(dut, bench, descs, training=True, seed=0x5A17)
+    log(dut, f"{len(descs)} stochastic SOFTMAXes match the model")
+
+
+# Rate limits of SOFTMAX to MXFP8 E4M3, from the issue to the retirement
+SMX_RATE_LIMITS = {(256, 256): 9011, (256, 64): 2457}
+
+
+@cocotb.test()
+async def softmax_throughput(dut):
+    """SOFTMAX to E4M3 at 256x256 and 256x64, with and without init, every port ready."""
+    bench = Bench(dut, seed=87, read_jitter=4, write_jitter=4)
+    await bench.start()
+    rng = np.random.default_rng(87)
+    failures = []
+    for (rows, cols), limit in SMX_RATE_LIMITS.items():
+        for init in (1, 0):
+            desc, _ = smx_layout(0x00000, rows, cols, fmt=2, init=init)
+            smx_fill(bench, rng, desc)
+            start = bench.cycle
+            await run_and_compare(dut, bench, [desc])
+            cycles = bench.dones[-1]["cycle"] - start
+            ideal = 2 * rows * -(-cols // 16)
+            log(dut, f"SOFTMAX E4M3 {rows}x{cols} init {init}: {cycles} cycles to retire, ideal "
+                     f"{ideal}, limit {limit}")
+            if cycles > limit:
+                failures.append(f"{rows}x{cols} init {init}: {cycles} cycles, limit {limit}")
+    assert not failures, "SOFTMAX over its rate limit: " + "; ".join(failures)
+# VEC row scale
+
+
+ROWSCALE_ALPHA = 1
+ROWSCALE_RECIP = 2
+
+
+def factor_addr(desc):
+    """The alpha (k = 2) or recip (k = 3) vector at stats_addr + k * V."""
+    vector_bytes = 32 * -(-4 * desc.rows // 32)
+    return desc.stats_addr + (desc.rowscale + 1) * vector_bytes
+
+
+def row_scaled(desc):
+    return desc.opcode == enc.OP_VEC and desc.rowscale in (ROWSCALE_ALPHA, ROWSCALE_RECIP)
+
+
+def factor_values(rng, count, special):
+    """Row factors: softmax-like values in (0, 1], or special values of every class."""
+    values = np.exp2(-rng.uniform(0, 30, count)).astype(np.float32)
+    if special:
+        bits = values.view(np.uint32)
+        kinds = rng.integers(0, 12, count)
+        bits[kinds == 0] = 0x7FC00000 | rng.integers(0, 2, (kinds == 0).sum()).astype(np.uint32) << 31
+        bits[kinds == 1] = 0x7F800001 | rng.integers(0, 1 << 22, (kinds == 1).sum()).astype(np.uint32)
+        bits[kinds == 2] = 0x7F800000
+        bits[kinds == 3] = 0xFF800000
+        bits[kinds == 4] = rng.integers(0, 2, (kinds == 4).sum()).astype(np.uint32) << 31
+        bits[kinds == 5] = rng.integers(1, 1 << 23, (kinds == 5).sum()).astype(np.uint32)
+        bits[kinds == 6] = rng.integers(0x72000000, 0x7F7FFFFF, (kinds == 6).sum()).astype(np.uint32)
+        bits[kinds == 7] = rng.integers(0x00800000, 0x0D000000, (kinds == 7).sum()).astype(np.uint32)
+        bits[kinds == 8] |= np.uint32(1 << 31)
+        values = bits.view(np.float32)
+    return values
+
+
+def rowscale_case(bench, rng, ops, rows, cols, base, rowscale, special=True, region=0x4000,
+                  flag_mode=1):
+    """A row-scaled VEC over its own region, with every statistics vector filled, so that a
+    factor read from the wrong vector or past the row changes the result."""
+    desc = vec_desc(ops, rows, cols, base, flag_mode=flag_mode, region=region)
+    desc.rowscale = rowscale
+    desc.stats_addr = base + 3 * region + 0x2000
+    vec_fill(bench, rng, desc, special=special)
+    vector_bytes = 32 * -(-4 * rows // 32)
+    assert 4 * vector_bytes <= region - 0x2000, "statistics overlap the next region"
+    noise = rng.standard_normal(vector_bytes).astype(np.float32) * 1e3
+    bench.spm.write(desc.stats_addr, noise.tobytes())
+    factors = factor_values(rng, rows, special)
+    bench.spm.write(factor_addr(desc), factors.tobytes())
+    return desc
+
+
+def apply_rowscale(desc, spm):
+    """The row scale as the specification gives it, by the test's own FP32 product, then the
+    other operations by the model's arithmetic.
+
+    Returns the reported flags and error code like apply_model.
+    """
+    rows, cols = desc.rows, desc.cols
+    src, defined = model_vec.read_matrix(spm, desc.src_addr, desc.src_pitch, rows, cols)
+    factors = np.frombuffer(spm.read(factor_addr(desc), 4 * rows), dtype=np.float32)
+    scaled, mul_flags = model_vec.fp32_mul(src, np.broadcast_to(factors[:, None], src.shape))
+    ops = desc.ops
+    scale = bias = res = None
+    if ops & enc.VEC_SCALE:
+        scale, _ = model_vec.read_matrix(spm, desc.scale_addr, 0, 1, cols)
+    if ops & enc.VEC_BIAS:
+        bias, _ = model_vec.read_matrix(spm, desc.bias_addr, 0, 1, cols)
+    if ops & enc.VEC_RESIDUAL:
+        res, _ = model_vec.read_matrix(spm, desc.res_addr, desc.res_pitch, rows, cols)
+    result, flags = model_vec.compute(ops, scaled, scale, bias, res)
+    flags |= int(np.bitwise_or.reduce(mul_flags.ravel()))
+    model_vec.write_matrix(spm, desc.dst_addr, desc.dst_pitch, result, defined)
+    try:
+        return model_vec.apply_flag_mode(flags, desc.flag_mode), 0
+    except TrapError as trap:
+        return trap.flags, trap.code
+
+
+def rowscale_written(desc, spm):
+    return [(desc.dst_addr + r * desc.dst_pitch, spm.read(desc.dst_addr + r * desc.dst_pitch, 4 * desc.cols))
+            for r in range(desc.rows)]
+
+
+async def run_rowscale(dut, bench, descs, training=False, seed=0):
+    """run_and_compare for a list that holds row-scaled VECs among plain descriptors, whose
+    expected results come from the test's own row scale and are held against the model's."""
+    model_spm = bench.spm.copy()
+    reference_spm = bench.spm.copy()
+    expected = []
+    for index, desc in enumerate(descs):
+        reference = apply_model(desc, reference_spm, training, seed, index + 1)
+        if row_scaled(desc):
+            expected.append(apply_rowscale(desc, model_spm))
+            assert reference == expected[-1], f"the model gives {reference} for {desc}, the test {expected[-1]}"
+        else:
+            expected.append(apply_model(desc, model_spm, training, seed, index + 1))
+    assert (reference_spm.data == model_spm.data).all(), "the model's image differs from the test's own"
+    for index, desc in enumerate(descs):
+        if row_scaled(desc):
+            bench.expect_written(desc, rowscale_written(desc, model_spm))
+        else:
+            bench.expect_written(desc, written_bytes(desc, model_spm, training))
+        bench.submit(desc, index + 1, seed)
+    await bench.drain()
+    for done, (flags, code) in zip(bench.dones[-len(descs):], expected):
+        assert done["code"] == code, f"done code {done['code']:#x}, expected {code:#x}"
+        assert done["error"] == int(code != 0), f"done {done} expected error code {code:#x}"
+        assert done["flags"] == flags, f"done flags {done['flags']:#x}, expected {flags:#x}"
+    diff = np.nonzero(bench.spm.data != model_spm.data)[0]
+    if diff.size:
+        listing = ", ".join(f"{a:#x}: {bench.spm.data[a]:#04x}/{model_spm.data[a]:#04x}"
+                            for a in diff[:24])
+        raise AssertionError(f"{diff.size} scratchpad bytes differ from the expected image "
+                             f"(address: got/want): {listing}")
+    return expected
+
+
+@cocotb.test()
+async def rowscale_ops(dut):
+    """Row scale by alpha and recip, with and without a residual add, over row counts around
+    the factor words and blocks, with special values in the sources and the factors."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    rng = np.random.default_rng(25)
+    seen = 0
+    for rowscale in (ROWSCALE_ALPHA, ROWSCALE_RECIP):
+        for residual in (0, enc.VEC_RESIDUAL):
+            for rows, cols in ((1, 3), (7, 16), (8, 17), (9, 33), (32, 8), (33, 20), (70, 40)):
+                ops = residual | int(rng.choice([0, enc.VEC_SCALE, enc.VEC_BIAS | enc.VEC_RELU,
+                                                 enc.VEC_SCALE | enc.VEC_GELU]))
+                desc = rowscale_case(bench, rng, ops, rows, cols, 0x20000, rowscale,
+                                     special=bool(rng.integers(0, 2)), region=0x8000)
+                flags, _ = (await run_rowscale(dut, bench, [desc]))[0]
+                seen |= flags
+                log(dut, f"VEC rowscale {rowscale} ops {ops:#04x} {rows}x{cols}: matches, flags "
+                         f"{bench.dones[-1]['flags']:#x}")
+    assert seen & 0x7 == 0x7, f"the row scale cases raised flags {seen:#x}, not invalid, overflow and underflow"
+
+    # Flags of the row scale alone: NaN, infinity times zero, overflow, underflow, and trap
+    cases = [
+        ("NaN factor", 1.0, np.float32(np.nan), 1),
+        ("infinity times zero", np.inf, 0.0, 1),
+        ("overflow", 3.0e38, 4.0, 2),
+        ("underflow", 2.0**-100 * (1 + 2.0**-23), 2.0**-40, 4),
+        ("exact subnormal", 2.0**-100, 2.0**-30, 0),
+    ]
+    for mode in (1, 2):
+        for label, x, v, want in cases:
+            desc = rowscale_case(bench, rng, 0, 2, 5, 0x40000, ROWSCALE_ALPHA, special=False,
+                                 flag_mode=mode)
+            bench.spm.write(desc.src_addr, np.array([x] * 5, dtype=np.float32).tobytes())
+            bench.spm.write(desc.src_addr + desc.src_pitch, np.array([1.0] * 5, dtype=np.float32).tobytes())
+            bench.spm.write(factor_addr(desc), np.array([v, 0.5], dtype=np.float32).tobytes())
+            flags, code = (await run_rowscale(dut, bench, [desc]))[0]
+            assert flags == want, f"{label}: expected flags {want:#x}, the specification gives {flags:#x}"
+            assert code == (ERR_FP_TRAP if mode == 2 and want & 3 else 0)
+            log(dut, f"row scale {label}, flag_mode {mode}: flags {flags:#x} code {code:#x}")
+
+
+@cocotb.test()
+async def rowscale_stream(dut):
+    """Row-scaled VECs among plain VECs and QUANTs back to back, under random port stalls and
+    latency, one of them in place, then an abort in mid-descriptor."""
+    bench = Bench(dut, seed=26, stall=0.4, read_jitter=11, write_jitter=11)
+    await bench.start()
+    rng = np.random.default_rng(26)
+    descs = []
+    for i in range(14):
+        base = i * 0x10000
+        kind = int(rng.integers(0, 4))
+        if kind < 2:
+            ops = int(rng.choice([0, 1, 3, 4, 7, 15, 23, 5]))
+            desc = rowscale_case(bench, rng, ops, int(rng.integers(1, 45)), int(rng.integers(1, 40)),
+                                 base, int(rng.integers(1, 3)), special=bool(rng.integers(0, 2)),
+                                 region=0x3000)
+            if i == 3:
+                desc.dst_addr = desc.src_addr
+        elif kind == 2:
+            ops = int(rng.choice([1, 3, 4, 7, 16]))
+            desc = vec_desc(ops, int(rng.integers(1, 12)), int(rng.integers(1, 40)), base)
+            vec_fill(bench, rng, desc, special=bool(rng.integers(0, 2)))
+        else:
+            rows, cols = int(rng.integers(1, 5)), int(rng.integers(1, 100))
+            desc = quant_desc(int(rng.integers(0, 6)), rows, cols, base, base + 0x8000, base + 0xC000)
+            fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, quant_source(rng, rows, cols))
+        descs.append(desc)
+    await run_rowscale(dut, bench, descs)
+    kinds = sum(row_scaled(d) for d in descs)
+    log(dut, f"{len(descs)} descriptors, {kinds} of them row-scaled: match in {bench.cycle} cycles")
+
+    # Abort in the middle of a row-scaled VEC, then run one from a fresh factor buffer
+    desc = rowscale_case(bench, rng, enc.VEC_RESIDUAL, 60, 40, 0xE0000, ROWSCALE_RECIP, special=False,
+                         region=0x4000)
+    bench.submit(desc, 1)
+    await bench.run(50)
+    await bench.abort_and_wait()
+    bench.dones.clear()
+    desc = rowscale_case(bench, rng, enc.VEC_SCALE, 40, 24, 0xE0000, ROWSCALE_ALPHA, special=False,
+                         region=0x4000)
+    await run_rowscale(dut, bench, [desc])
+    log(dut, f"row-scaled VEC after an abort matches, {bench.reads_checked} word reads inside the "
+             f"read footprints")
+
+
+async def count_sequencer(dut, counts):
+    """Count the cycles in which the read sequencer holds a descriptor, and its stalls."""
+    seq = dut.u_dut.u_seq
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(seq.busy.value):
+            counts["busy"] += 1
+            if int(seq.group_valid.value) and not int(seq.group_ready.value):
+                counts["stall"] += 1
+
+
+@cocotb.test()
+async def rowscale_throughput(dut):
+    """The row scale costs no cycle without a residual add, and one cycle per 32 rows of a
+    stripe with one, while every port is ready. The cost is counted in the cycles that the
+    read sequencer holds the descriptor, which the latency of the reads does not change."""
+    bench = Bench(dut, seed=63, read_jitter=4, write_jitter=4)
+    await bench.start()
+    counts = {"busy": 0, "stall": 0}
+    cocotb.start_soon(count_sequencer(dut, counts))
+    rng = np.random.default_rng(63)
+    rows, cols = 64, 128
+    stripes = cols // 16
+    figures = {}
+    for residual in (0, enc.VEC_RESIDUAL):
+        for rowscale in (0, ROWSCALE_ALPHA):
+            ops = enc.VEC_SCALE | enc.VEC_BIAS | residual
+            if rowscale:
+                desc = rowscale_case(bench, rng, ops, rows, cols, 0x40000, rowscale, special=False,
+                                     region=0x10000)
+            else:
+                desc = vec_desc(ops, rows, cols, 0x40000, region=0x10000)
+                vec_fill(bench, rng, desc, special=False)
+            start = bench.cycle
+            counts.update(busy=0, stall=0)
+            await run_rowscale(dut, bench, [desc])
+            figures[residual, rowscale] = (counts["busy"], counts["stall"], bench.dones[-1]["cycle"] - start)
+    ideal = rows * stripes + 2 * stripes
+    factor_cycles = stripes * -(-rows // 32)
+    for residual in (0, enc.VEC_RESIDUAL):
+        plain, scaled = figures[residual, 0], figures[residual, ROWSCALE_ALPHA]
+        lost = scaled[0] - plain[0]
+        log(dut, f"VEC {rows}x{cols} scale, bias{', residual' if residual else ''}: sequencer "
+                 f"{plain[0]} cycles, {scaled[0]} with the row scale ({lost} lost, {scaled[1]} stalled); "
+                 f"issue to retire {plain[2]} and {scaled[2]} cycles, {ideal} ideal")
+        allowed = factor_cycles if residual else 0
+        assert lost <= allowed, f"the row scale lost {lost} cycles, the specification allows {allowed}"
+        assert scaled[1] == 0, f"the sequencer stalled {scaled[1]} cycles with every port ready"
