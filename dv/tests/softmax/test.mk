@@ -52,8 +52,14 @@ $(eval $(call softmax_reduced_test,softmax_chain_timing,chain_timing,407,0))
 $(eval $(call softmax_reduced_test,softmax_stochastic,stochastic,408,1))
 
 # Rates of SOFTMAX and of the VEC row scale
-$(eval $(call softmax_test,softmax_rate,rate,409,0,test_softmax_rate,$(SOFTMAX_RATE_SIZE),$(SOFTMAX_RATE_SIZE_ENV)))
-softmax_rate_TIMEOUT := 600
+define softmax_rate_test
+$(call softmax_test,$1,$2,$3,0,test_softmax_rate,$(SOFTMAX_RATE_SIZE),$(SOFTMAX_RATE_SIZE_ENV))
+$1_TIMEOUT := 600
+endef
+$(eval $(call softmax_rate_test,softmax_rate_init,rate_init,409))
+$(eval $(call softmax_rate_test,softmax_rate_continue,rate_continue,411))
+$(eval $(call softmax_rate_test,softmax_rate_short,rate_short,412))
+$(eval $(call softmax_rate_test,softmax_rate_vec,rate_vec,413))
 
 # The same rings on the model alone, with every float64 check
 TESTS += softmax_model_subnormal softmax_model

@@ -111,13 +111,14 @@ def test_checks_catch_faults():
     assert job.check(host.read), "a corrupted O passes the attention bound"
 
 
-def test_rate_ring():
-    """The rate test's ring runs on the model with status OK."""
+@pytest.mark.parametrize("part", ["init", "continue", "short", "vec"])
+def test_rate_ring(part):
+    """The rate test's rings run on the model with status OK."""
     from test_softmax_rate import rate_job
 
     host = Host.for_model(Npu(spm_bytes=512 * 1024, rows=4, cols=2))
-    scenario, labels = rate_job(host, np.random.default_rng(9))
-    run_scenario(scenario, f"rate ring of {len(labels)} VQ descriptors")
+    scenario, labels = rate_job(host, np.random.default_rng(9), part)
+    run_scenario(scenario, f"{part} rate ring of {len(labels)} VQ descriptors")
 
 
 class GeneratorHost:

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import encode as enc
 from tb.axi_memory import MemoryConfig
-from tb.env import Env, TestFailure, wait
+from tb.env import Env, TestFailure, dma_load, wait
 from tb.sem_monitor import find_instance
 
 from smx_jobs import FMT_E4M3, SEM_LOADS, SEM_VQ, Host, Scenario, block_bytes, ceil_div, fp32_bits, stats_vector_bytes, words
@@ -65,44 +65,63 @@ class VqTimes:
             task.cancel()
 
 
-def rate_job(host, rng):
-    """Scores loaded once, then SOFTMAX and VEC descriptors one at a time, each behind a WAIT for the one before."""
+def rate_job(host, rng, part):
+    """Scores loaded once, then SOFTMAX (and for the short part VEC) descriptors one at a time, each behind a WAIT for the one before.
+
+    The init part runs 256 x 256 with init, and the continue part 256 x 256
+    without init on loaded statistics. The short part runs 256 x 64 with
+    init and without. The vec part runs VECs of 256 x 64 on loaded
+    statistics, a first one and then each measured one behind another VEC,
+    with and without the row scale, the residual taken from columns 64 to
+    127.
+    """
     scenario = Scenario(host, rng)
     b = scenario.builder()
-    scores = (rng.normal(0, 3, (ROWS, COLS)) * 8).astype(np.float32)
+    cols = COLS if part in ("init", "continue") else SHORT_COLS + VEC_COLS
     pitch = 4 * COLS
-    src = b.put(b.table(scores, pitch))
-    nb_long, nb_short = ceil_div(COLS, 32), ceil_div(SHORT_COLS, 32)
-    long_pitch, short_pitch = words(nb_long * block_bytes(FMT_E4M3)), words(nb_short * block_bytes(FMT_E4M3))
-    long_dst, long_scales = b.spm.take(ROWS * long_pitch), b.spm.take(ROWS * nb_long)
-    short_dst, short_scales = b.spm.take(ROWS * short_pitch), b.spm.take(ROWS * nb_short)
+    scores = (rng.normal(0, 3, (ROWS, cols)) * 8).astype(np.float32)
+    src = b.spm.take(ROWS * pitch)
+    stage = b.mem.take(ROWS * 4 * cols + 64, 64)
+    host.load(stage, scores.astype("<f4").tobytes())
+    b.loads.append(dma_load(stage, src, 4 * cols, rows=ROWS, mem_row=4 * cols, spm_row=pitch, sem=SEM_LOADS))
+    width = COLS if part in ("init", "continue") else SHORT_COLS
+    nb = ceil_div(width, 32)
+    dst_pitch = words(nb * block_bytes(FMT_E4M3))
+    dst, scales = b.spm.take(ROWS * dst_pitch), b.spm.take(ROWS * nb)
     vector = stats_vector_bytes(ROWS)
-    long_stats, short_stats = b.spm.take(4 * vector), b.spm.take(4 * vector)
-    out_pitch = 4 * VEC_COLS
-    out = b.spm.take(ROWS * out_pitch)
+    if part in ("continue", "vec"):
+        old = np.concatenate([rng.integers(20, 60, ROWS), rng.uniform(1.0, 100.0, ROWS), rng.uniform(0.0, 1.0, ROWS),
+                              rng.uniform(0.01, 1.0, ROWS)]).astype("<f4")
+        stats = b.put(old.tobytes())
+    else:
+        stats = b.spm.take(4 * vector)
     scale = fp32_bits(0.125)
 
-    def softmax(cols, init, dst, dst_pitch, scale_addr, nb, stats):
-        return enc.Softmax(fmt=FMT_E4M3, flag_mode=enc.FLAGS_STICKY, init=init, rows=ROWS, cols=cols, src_addr=src, dst_addr=dst,
-                           scale_addr=scale_addr, src_pitch=pitch, dst_pitch=dst_pitch, scale_pitch=nb, stats_addr=stats, scale=scale,
+    def softmax(init):
+        return enc.Softmax(fmt=FMT_E4M3, flag_mode=enc.FLAGS_STICKY, init=init, rows=ROWS, cols=width, src_addr=src, dst_addr=dst,
+                           scale_addr=scales, src_pitch=pitch, dst_pitch=dst_pitch, scale_pitch=nb, stats_addr=stats, scale=scale,
                            **enc.signal_fields(SEM_VQ))
 
-    def vec(ops, rowscale, stats):
-        return enc.Vec(ops=ops, rowscale=rowscale, flag_mode=enc.FLAGS_STICKY, rows=ROWS, cols=VEC_COLS, src_addr=src, dst_addr=out,
-                       res_addr=src + 4 * VEC_COLS, src_pitch=pitch, dst_pitch=out_pitch, res_pitch=pitch, stats_addr=stats,
-                       **enc.signal_fields(SEM_VQ))
+    if part == "init":
+        work = [(f"SOFTMAX 256 x {width} with init", softmax(1))]
+    elif part == "continue":
+        work = [(f"SOFTMAX 256 x {width} without init", softmax(0))]
+    elif part == "short":
+        work = [(f"SOFTMAX 256 x {width} with init", softmax(1)), (f"SOFTMAX 256 x {width} without init", softmax(0))]
+    else:
+        out_pitch = 4 * VEC_COLS
+        out = b.spm.take(ROWS * out_pitch)
 
-    work = [
-        ("SOFTMAX 256 x 256 with init", softmax(COLS, 1, long_dst, long_pitch, long_scales, nb_long, long_stats)),
-        ("SOFTMAX 256 x 256 without init", softmax(COLS, 0, long_dst, long_pitch, long_scales, nb_long, long_stats)),
-        ("SOFTMAX 256 x 64 with init", softmax(SHORT_COLS, 1, short_dst, short_pitch, short_scales, nb_short, short_stats)),
-        ("SOFTMAX 256 x 64 without init", softmax(SHORT_COLS, 0, short_dst, short_pitch, short_scales, nb_short, short_stats)),
-        ("VEC ReLU", vec(enc.VEC_RELU, 0, 0)),
-        ("VEC ReLU with rowscale recip", vec(enc.VEC_RELU, 2, long_stats)),
-        ("VEC residual", vec(enc.VEC_RESIDUAL, 0, 0)),
-        ("VEC residual with rowscale alpha", vec(enc.VEC_RESIDUAL, 1, short_stats)),
-    ]
-    # Let only the VQ queue wait on SEM_VQ, and the stores on the last VEC's own semaphore
+        def vec(ops, rowscale):
+            return enc.Vec(ops=ops, rowscale=rowscale, flag_mode=enc.FLAGS_STICKY, rows=ROWS, cols=VEC_COLS, src_addr=src, dst_addr=out,
+                           res_addr=src + 4 * SHORT_COLS, src_pitch=pitch, dst_pitch=out_pitch, res_pitch=pitch, stats_addr=stats,
+                           **enc.signal_fields(SEM_VQ))
+
+        work = [("VEC ReLU, first", vec(enc.VEC_RELU, 0)), ("VEC ReLU", vec(enc.VEC_RELU, 0)),
+                 ("VEC ReLU with rowscale recip", vec(enc.VEC_RELU, 2)), ("VEC residual", vec(enc.VEC_RESIDUAL, 0)),
+                 ("VEC residual with rowscale alpha", vec(enc.VEC_RESIDUAL, 1))]
+
+    # Let only the VQ queue wait on SEM_VQ, and the stores on the last descriptor's own semaphore
     work[-1] = (work[-1][0], dataclasses.replace(work[-1][1], signal_sem=SEM_DONE))
     body = list(b.loads) + [wait(enc.QUEUE_VQ, SEM_LOADS, len(b.loads))]
     for number, (_, desc) in enumerate(work):
@@ -110,29 +129,27 @@ def rate_job(host, rng):
             body.append(wait(enc.QUEUE_VQ, SEM_VQ, 1))
         body.append(desc)
     body.append(wait(enc.QUEUE_DMA, SEM_DONE, 1))
-    b.store(long_dst, nb_long * block_bytes(FMT_E4M3), ROWS, long_pitch)
-    b.store(long_scales, ROWS * nb_long)
-    b.store(short_dst, nb_short * block_bytes(FMT_E4M3), ROWS, short_pitch)
-    b.store(short_scales, ROWS * nb_short)
-    b.store(long_stats, 4 * vector)
-    b.store(short_stats, 4 * vector)
-    b.store(out, out_pitch * ROWS)
-    scenario.add("rates", body + b.stores)
+    if part == "vec":
+        b.store(out, out_pitch * ROWS)
+    else:
+        b.store(dst, nb * block_bytes(FMT_E4M3), ROWS, dst_pitch)
+        b.store(scales, ROWS * nb)
+        b.store(stats, 4 * vector)
+    scenario.add(f"{part} rates", body + b.stores)
     return scenario, [label for label, _ in work]
 
 
-@cocotb.test()
-async def rate(dut):
-    """SOFTMAX of 256 rows of 256 and of 64 scores to MXFP8, with init and without, and VEC with and without the row scale."""
+async def measure(dut, part):
+    """Run one part's ring, compare it with the model and return each descriptor's cycles from take to retirement."""
     env = Env(dut, config=MemoryConfig())
     await env.start()
     if env.spm_bytes < 512 * 1024:
         raise TestFailure(f"the rate tables need a 512 KiB scratchpad, this build has {env.spm_bytes // 1024} KiB")
     model = env.new_model()
-    scenario, labels = rate_job(Host.for_env(env, model), np.random.default_rng(env.seed))
+    scenario, labels = rate_job(Host.for_env(env, model), np.random.default_rng(env.seed), part)
     times = VqTimes(env)
     try:
-        results = await env.run(scenario.ring, model, max_cycles=150_000)
+        results = await env.run(scenario.ring, model, use_irq=True, max_cycles=100_000)
     finally:
         times.stop()
         for label, take, done in zip(labels, times.takes, times.dones + [None] * len(labels)):
@@ -151,6 +168,37 @@ async def rate(dut):
             env.log.info("%s: %.3f of the ideal %d, limit %d", label, count / ideal, ideal, limit)
             if count > limit:
                 failures.append(f"{label}: {count} cycles, above the limit of {limit}")
+    return env, cycles, failures
+
+
+@cocotb.test()
+async def rate_init(dut):
+    """SOFTMAX of 256 rows of 256 scores to MXFP8 with init."""
+    env, cycles, failures = await measure(dut, "init")
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def rate_continue(dut):
+    """SOFTMAX of 256 rows of 256 scores to MXFP8 without init, on loaded statistics."""
+    env, cycles, failures = await measure(dut, "continue")
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def rate_short(dut):
+    """SOFTMAX of 256 rows of 64 scores to MXFP8, with init and without."""
+    env, cycles, failures = await measure(dut, "short")
+    if failures:
+        raise TestFailure(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def rate_vec(dut):
+    """VEC of 256 x 64 with and without the row scale, alone and with a residual add."""
+    env, cycles, failures = await measure(dut, "vec")
 
     # Check the row scale costs no cycle without a residual and one per 32 rows of a stripe with one
     stripes = ceil_div(VEC_COLS, STRIPE)
