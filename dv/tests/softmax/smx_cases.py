@@ -6,11 +6,11 @@ import math
 import numpy as np
 
 from model import encode as enc
-from model.errors import (ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_FP_TRAP, ERR_RESERVED, ERR_TRAINING, STATUS_ABORTED, STATUS_OK)
+from model.errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_FP_TRAP, ERR_RESERVED, ERR_TRAINING, STATUS_ABORTED
 from tb.env import dma_load, dma_store, wait
 
-from smx_jobs import (CANONICAL_NAN, FMT_E3M2, FMT_E4M3, FP32, FORMAT_NAMES, MX_BLOCK, SEM_LOADS, SEM_VQ, AttentionJob, AttentionShape,
-                      JobBuilder, Scenario, SoftmaxRun, as_fp32, block_bytes, ceil_div, fp32_bits, fp32_words, mx_operand, read_stats,
+from smx_jobs import (CANONICAL_NAN, FMT_E3M2, FMT_E4M3, FP32, FORMAT_NAMES, SEM_LOADS, SEM_VQ, AttentionJob, AttentionShape,
+                      JobBuilder, Scenario, SoftmaxRun, as_fp32, ceil_div, fp32_bits, fp32_words, mx_operand, read_stats,
                       softmax_bytes, stats_vector_bytes, words)
 
 FLAG_INVALID = 1 << 0
@@ -537,7 +537,7 @@ def add_legal_corners(scenario, rng):
     """Descriptors at the edge of legality, which must run: unchecked fields, odd scales and a row scale vector at the end."""
     builder = scenario.builder()
     scores = lambda rows, cols: rng.normal(0, 3, (rows, cols)).astype(np.float32)
-    run = builder.softmax("q0 and k0 with causal 0", scores(3, 20), 0.5)
+    builder.softmax("q0 and k0 with causal 0", scores(3, 20), 0.5)
     builder.work[-1] = dataclasses.replace(builder.work[-1], q0=0xFFFF, k0=0x1234)
     builder.softmax("FP32 results with scale fields past the scratchpad", scores(3, 20), 0.5)
     builder.work[-1] = dataclasses.replace(builder.work[-1], scale_addr=0xFFFFF, scale_pitch=0xFFFFF)
@@ -547,7 +547,6 @@ def add_legal_corners(scenario, rng):
     builder.softmax("negative scale", scores(2, 19), -0.125)
     builder.softmax("subnormal scale", scores(2, 19), 1e-40)
     scenario.add_builder("legal SOFTMAX corners", builder, flags=0)
-    del run
 
     # VEC row scales whose unchecked statistics address lies anywhere, and an alpha vector that ends the scratchpad
     builder = JobBuilder(scenario.host, rng, scenario.jobs)

@@ -272,7 +272,7 @@ class SoftmaxRun:
                     failures.append(f"{where}: statistics {[hex(value) for value in got]}, expected {[hex(value) for value in want]}")
                 continue
             live = np.isfinite(y[row])
-            if not live.any() and old_m[row] == -np.inf:
+            if not live.any() and old_m[row] == -np.inf and old_d[row] == 0:
                 if stats.m[row] != 0xFF800000 or stats.d[row] != 0 or stats.alpha[row] != 0x3F800000 or stats.recip[row] != 0:
                     failures.append(f"{where}: empty row gives M 0x{stats.m[row]:08x} d 0x{stats.d[row]:08x} alpha 0x{stats.alpha[row]:08x} "
                                     f"recip 0x{stats.recip[row]:08x}, expected -Inf, +0, 1, +0")
