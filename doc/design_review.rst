@@ -311,7 +311,7 @@ regression today.
      - The writer keeps up to 512 stores in flight, tracks their addresses
        as runs in a 32-entry table and reloads its AW/W register in the
        cycle it is taken.
-     - ``array_out_mem_rate``
+     - ``array_out_mem_rate_1`` to ``array_out_mem_rate_3``
      - Runs
    * - 30
      - A store error on an early row of a descriptor with more than 2,048

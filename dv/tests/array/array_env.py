@@ -1,5 +1,6 @@
 """Array engine test environment: command driver, system memory model, GEMM cases."""
 
+import os
 import random
 from collections import deque
 from dataclasses import dataclass, field
@@ -22,6 +23,28 @@ CLOCK_PS = 2500
 # stalls, so this bound leaves a wide margin and still stops a hang in seconds
 # instead of at the wait_done limits.
 QUIET_LIMIT = 2000
+
+
+def run_part():
+    """Return the part of a split test that this run takes and the number of
+    parts, from PART and PARTS; a run without them takes the whole test."""
+    part = int(os.environ.get("PART", "1"))
+    parts = int(os.environ.get("PARTS", "1"))
+    assert 1 <= part <= parts, f"PART={part} is not one of {parts} parts"
+    return part, parts
+
+
+def share_parts(weights, parts):
+    """Give each item a part from 1 to parts, heaviest first to the lightest
+    part, so that every item lands in exactly one part."""
+    loads = [0.0] * parts
+    assigned = [0] * len(weights)
+    for index in sorted(range(len(weights)), key=lambda i: (-weights[i], i)):
+        lightest = min(range(parts), key=lambda p: (loads[p], p))
+        loads[lightest] += weights[index]
+        assigned[index] = lightest + 1
+    return assigned
+
 
 FP_FORMATS = (fm.FMT_E5M2, fm.FMT_E4M3, fm.FMT_E3M2, fm.FMT_E2M3, fm.FMT_E2M1)
 BLOCK_BYTES = {

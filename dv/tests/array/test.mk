@@ -18,14 +18,20 @@ $1_TESTCASE := $2
 $1_SEED := $3
 endef
 
+# One part of a test split to run side by side: $1 name, $2 test case, $3
+# seed, $4 part, $5 parts. The test case shares its work out by PART and PARTS.
+define array_part
+$(call array_test,$1_$4,$2,$3)
+$1_$4_ENV := PART=$4 PARTS=$5
+endef
+
 $(eval $(call array_test,array_gemm_mxint8,gemm_mxint8,11))
 $(eval $(call array_test,array_gemm_formats,gemm_formats,12))
 $(eval $(call array_test,array_k_tail,gemm_k_tail_e2m1_e5m2,13))
 $(eval $(call array_test,array_contention,gemm_contention,19))
 $(eval $(call array_test,array_rate,gemm_rate,14))
-$(eval $(call array_test,array_tile_sweep,gemm_tile_sweep,15))
-# Around 230 s alone, and more when it starts beside the other long tests
-array_tile_sweep_TIMEOUT := 900
+$(foreach part,1 2 3 4,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,$(part),4)) \
+  $(eval array_tile_sweep_$(part)_TIMEOUT := 600))
 $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
@@ -74,10 +80,12 @@ array_dwconv_bf16_TIMEOUT := 900
 
 # Result stores at long write latencies: rate, a full retire queue, the
 # sequence number stall and a store error far from the descriptor's end
-$(eval $(call array_test,array_out_mem_rate,out_mem_rate,35))
-array_out_mem_rate_MODULE := test_array_writer
-array_out_mem_rate_PARAMS := TRAINING=1
-array_out_mem_rate_TIMEOUT := 1800
+$(foreach part,1 2 3,$(eval $(call array_part,array_out_mem_rate,out_mem_rate,35,$(part),3)) \
+  $(eval array_out_mem_rate_$(part)_MODULE := test_array_writer) \
+  $(eval array_out_mem_rate_$(part)_PARAMS := TRAINING=1))
+array_out_mem_rate_1_TIMEOUT := 1800
+array_out_mem_rate_2_TIMEOUT := 1800
+array_out_mem_rate_3_TIMEOUT := 600
 $(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|out_mem_retire_partial|sequence_stall|long_store_error,36))
 array_out_mem_writer_MODULE := test_array_writer
 array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1

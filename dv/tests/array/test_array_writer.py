@@ -7,13 +7,28 @@ import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import array_env
-from array_env import Allocator, Engine, GemmCase, expected_c, place_gemm, read_c, steps_per_block
+from array_env import (
+    Allocator,
+    Engine,
+    GemmCase,
+    expected_c,
+    place_gemm,
+    read_c,
+    run_part,
+    share_parts,
+    steps_per_block,
+)
 from model import formats as fm
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 # Write latency of the specification's system memory, in cycles
 WRITE_LATENCY = 400
+
+# Format, K and stripes of the rate GEMMs. 28 K-steps per tile is the shortest
+# tile at full rate, so it stores fastest of those. With 4 K-steps the drain
+# bounds both runs at one row per cycle, the most that the array can store.
+RATE_GEMMS = ((fm.FMT_E4M3, 448, 8), (fm.FMT_E4M3, 1024, 4), (fm.FMT_E4M3, 64, 8))
 
 
 def dims(dut):
@@ -107,6 +122,14 @@ async def out_mem_rate(dut):
     as busy as the same GEMM writing the scratchpad."""
     rows, cols = dims(dut)
     assert int(dut.TRAINING.value) == 1, "out_kind 1 needs the training build"
+
+    # Take this part's GEMMs, weighed by their K-steps and drain cycles
+    part, parts = run_part()
+    weights = [stripes * 8 * max(k // 32 * steps_per_block(fmt, fmt), rows) for fmt, k, stripes in RATE_GEMMS]
+    gemms = [gemm for gemm, owner in zip(RATE_GEMMS, share_parts(weights, parts)) if owner == part]
+    assert gemms, f"part {part} of {parts} holds no GEMM"
+    dut._log.info("part %d of %d: K=%s", part, parts, ", ".join(str(k) for _, k, _ in gemms))
+
     engine = Engine(dut, rows, cols)
     await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 40)
     engine.axi.stall = 0.0
@@ -114,10 +137,7 @@ async def out_mem_rate(dut):
     probe = WriterProbe(dut)
     cocotb.start_soon(probe.run(engine))
     failures = []
-    # 28 K-steps per tile is the shortest tile at full rate, so it stores
-    # fastest of those. With 4 K-steps the drain bounds both runs at one row
-    # per cycle, the most that the array can store.
-    for fmt, k, stripes in ((fm.FMT_E4M3, 448, 8), (fm.FMT_E4M3, 1024, 4), (fm.FMT_E4M3, 64, 8)):
+    for fmt, k, stripes in gemms:
         name = f"{fm.FORMAT_NAMES[fmt]} K={k}, {8 * stripes} tiles"
         busy_spm, _, _ = await run_rate(dut, engine, probe, fmt, k, stripes, 0, f"{name} to the scratchpad")
         busy_mem, _, _ = await run_rate(dut, engine, probe, fmt, k, stripes, 1, f"{name} to memory")

@@ -21,6 +21,8 @@ from array_env import (
     macs_per_cycle,
     place_gemm,
     read_c,
+    run_part,
+    share_parts,
     steps_per_block,
 )
 from model import formats as fm
@@ -31,6 +33,9 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 # Minimum K-steps per tile for full rate, as the specification states them
 MIN_STEPS_ZERO = 28
 MIN_STEPS_LOAD = 28
+
+# Blocks of K of the tile sweep, each run with acc=zero and acc=load
+SWEEP_BLOCKS = (4, 8, 12, 13, 14, 16, 24)
 
 # Seeds of the scratchpad stall streams of transpose_rate
 TRANSPOSE_STALL_SEEDS = (35, 61)
@@ -226,21 +231,60 @@ async def gemm_rate(dut):
     assert busy >= 0.9, f"array busy {busy:.3f} under scratchpad stalls"
 
 
+def sweep_groups():
+    """Cases of the tile sweep as groups that can run in separate parts.
+
+    The tiles up to the full-rate bound stay in one group per acc mode, since
+    the first of them at full rate must be found in order. Each longer tile
+    must run at full rate and forms a group of its own.
+    """
+    groups = []
+    for acc, bound in ((0, MIN_STEPS_ZERO), (1, MIN_STEPS_LOAD)):
+        short = [(acc, blocks) for blocks in SWEEP_BLOCKS if 2 * blocks <= bound]
+        if short:
+            groups.append(short)
+        groups += [[(acc, blocks)] for blocks in SWEEP_BLOCKS if 2 * blocks > bound]
+    return groups
+
+
+def sweep_case(rows, cols, acc, blocks):
+    return GemmCase(fm.FMT_E4M3, fm.FMT_E4M3, 2 * rows, 4 * cols, 32 * blocks, acc=acc, panel=2)
+
+
 @cocotb.test()
 async def gemm_tile_sweep(dut):
     """Rate against K-steps per tile, with and without acc=load, and the drain interval."""
     rows, cols = dims(dut)
+
+    # Take this part's groups, weighed by their blocks and a fixed cost per case
+    part, parts = run_part()
+    groups = sweep_groups()
+    weights = [sum(blocks + 4 for _, blocks in group) for group in groups]
+    owners = share_parts(weights, parts)
+    mine = {case for group, owner in zip(groups, owners) if owner == part for case in group}
+    assert mine, f"part {part} of {parts} holds no case"
+    dut._log.info("part %d of %d: %s", part, parts,
+                  ", ".join(f"acc={acc} K={32 * blocks}" for acc, blocks in sorted(mine)))
+
     engine = Engine(dut, rows, cols)
     await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 5)
     rng = np.random.default_rng(SEED + 5)
     full_rate = {}
     for acc in (0, 1):
-        for blocks in (4, 8, 12, 13, 14, 16, 24):
+        for blocks in SWEEP_BLOCKS:
             alloc = Allocator()
-            case = GemmCase(fm.FMT_E4M3, fm.FMT_E4M3, 2 * rows, 4 * cols, 32 * blocks, acc=acc, panel=2)
+            case = sweep_case(rows, cols, acc, blocks)
             place_gemm(engine.spm, case, alloc, rng)
             init = read_c(engine.spm, case) if acc else None
             expected = expected_c(engine.spm, case, init=init)
+
+            # Leave a case of another part as it would have ended, so that the
+            # operands and the C loaded by acc=load match those of a whole run
+            if (acc, blocks) not in mine:
+                for m in range(case.m):
+                    engine.spm.image.write(case.out_addr + m * case.out_pitch, expected[m].astype("<u4").tobytes())
+                continue
+
             engine.steps = 0
             engine.first_step = None
             first_write = len(engine.spm.commits)
@@ -259,13 +303,17 @@ async def gemm_tile_sweep(dut):
             assert drain == rows, f"a tile took {drain} cycles to drain without stalls"
             if busy >= 0.999 and acc not in full_rate:
                 full_rate[acc] = steps
-            if acc in full_rate:
+
+            # A tile past the bound runs at full rate, whichever part found the first
+            if acc in full_rate or steps > (MIN_STEPS_LOAD if acc else MIN_STEPS_ZERO):
                 assert busy >= 0.999, f"rate fell to {busy:.3f} at {steps} K-steps per tile"
             await engine.wait_idle(200)
-    dut._log.info("SWEEP full rate from %s K-steps per tile (acc=zero) and %s (acc=load)",
-                  full_rate.get(0), full_rate.get(1))
-    assert full_rate.get(0) is not None and full_rate.get(0) <= MIN_STEPS_ZERO, "full rate needs longer tiles"
-    assert full_rate.get(1) is not None and full_rate.get(1) <= MIN_STEPS_LOAD, "full rate needs longer tiles"
+
+    # The part that holds the tiles up to the bound finds the first at full rate
+    for acc, bound, label in ((0, MIN_STEPS_ZERO, "acc=zero"), (1, MIN_STEPS_LOAD, "acc=load")):
+        if (acc, SWEEP_BLOCKS[0]) in mine:
+            dut._log.info("SWEEP full rate from %s K-steps per tile (%s)", full_rate.get(acc), label)
+            assert full_rate.get(acc) is not None and full_rate.get(acc) <= bound, "full rate needs longer tiles"
 
 
 @cocotb.test()
