@@ -13,6 +13,10 @@ from pathlib import Path
 
 KINDS = ("cocotb", "sv", "pytest")
 RESULT_KINDS = ("cocotb", "pytest")
+CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
+
+# A run limit under this multiple of the run's CPU time is flagged
+LIMIT_MARGIN = 4
 
 
 def read_known(path):
@@ -31,8 +35,32 @@ def read_known(path):
     return known
 
 
+def session_cpu(session):
+    """Return the CPU seconds of the processes of a session and their ids.
+
+    Each process adds its own user and system time and that of the children
+    it has reaped, so every process that started in the session counts once.
+    """
+    total, members = 0.0, []
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            text = (entry / "stat").read_text()
+        except OSError:
+            continue
+        fields = text[text.rindex(")") + 2 :].split()
+        if int(fields[3]) != session:
+            continue
+        members.append(int(entry.name))
+        total += sum(int(value) for value in fields[11:15]) / CLOCK_TICKS
+    return total, members
+
+
 def run_script(script, log, timeout):
-    """Run a shell script into a log; return its exit code, or None on time-out."""
+    """Run a shell script into a log; return its exit code, or None on time-out,
+    and the CPU seconds of every process it started."""
+    before = child_cpu()
     with open(log, "w") as out:
         process = subprocess.Popen(
             ["bash", str(script)],
@@ -42,11 +70,23 @@ def run_script(script, log, timeout):
             start_new_session=True,
         )
         try:
-            return process.wait(timeout=timeout)
+            code = process.wait(timeout=timeout)
+            return code, child_cpu() - before
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            pass
+
+        # Sum the session's time before the kill. The simulator is a child of
+        # the script's shell and dies with it unreaped, so its time never
+        # reaches this process's children's usage.
+        cpu, members = session_cpu(process.pid)
+        os.killpg(process.pid, signal.SIGKILL)
+        for member in members:
+            try:
+                os.kill(member, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        process.wait()
+        return None, cpu
 
 
 def child_cpu():
@@ -98,7 +138,28 @@ def check_fields(args):
     return None
 
 
-def build(args, out):
+class Cpu:
+    """CPU seconds of a test's build and of its run."""
+
+    def __init__(self):
+        self.build = 0.0
+        self.run = 0.0
+
+    @property
+    def total(self):
+        return self.build + self.run
+
+
+def limit_note(limit, cpu):
+    """Describe a run limit against the run's CPU time, flagged when too tight."""
+    if cpu <= 0:
+        return f"limit {limit:g} s, no run"
+    ratio = limit / cpu
+    flag = f", under {LIMIT_MARGIN}x" if ratio < LIMIT_MARGIN else ""
+    return f"limit {limit:g} s, {ratio:.1f}x the run's cpu {cpu:.1f} s{flag}"
+
+
+def build(args, out, cpu):
     """Build one test; return (status, reason, log), with status None once built."""
     build_log = out / "build.log"
     complaint = check_fields(args)
@@ -109,27 +170,27 @@ def build(args, out):
     for script in ("build.sh", "run.sh"):
         if not (out / script).read_text().strip():
             return "ERROR", f"no {script} for this kind and simulator", None
-    code = run_script(out / "build.sh", build_log, args.build_timeout)
+    code, cpu.build = run_script(out / "build.sh", build_log, args.build_timeout)
     if code is None:
-        return "TIMEOUT", f"build passed the {args.build_timeout:g} s limit", build_log
+        return "TIMEOUT", f"build passed the {args.build_timeout:g} s limit after {cpu.build:.1f} s of cpu", build_log
     if code != 0:
         return "ERROR", f"build failed, see {build_log}", build_log
     return None, "", None
 
 
-def simulate(args, out):
+def simulate(args, out, cpu):
     """Build and run one test; return (status, reason, log)."""
     sim_log = out / "sim.log"
 
     # Build
-    status, reason, log = build(args, out)
+    status, reason, log = build(args, out, cpu)
     if status:
         return status, reason, log
 
     # Run
-    code = run_script(out / "run.sh", sim_log, args.timeout)
+    code, cpu.run = run_script(out / "run.sh", sim_log, args.timeout)
     if code is None:
-        return "TIMEOUT", f"run passed the {args.timeout:g} s limit", sim_log
+        return "TIMEOUT", f"run passed the {args.timeout:g} s limit after {cpu.run:.1f} s of cpu", sim_log
 
     # Read the results file of a Python testbench
     ran, failed, skipped = 0, [], 0
@@ -166,17 +227,18 @@ def command_build(args):
     """Build a test's model ahead of its run, for the tests that share it."""
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    start, cpu = time.monotonic(), child_cpu()
+    start, cpu = time.monotonic(), Cpu()
     print(f"BUILD {args.name}", flush=True)
-    status, reason, log = build(args, out)
-    seconds, cpu = time.monotonic() - start, child_cpu() - cpu
+    status, reason, log = build(args, out, cpu)
+    seconds = time.monotonic() - start
+    figures = f"{seconds:.1f} s, cpu {cpu.build:.1f} s, build limit {args.build_timeout:g} s"
     if status:
         if log:
             for line in notable_lines(log):
                 print(f"      {args.name}: {line}")
-        print(f"{status:<5} {args.name} build ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
+        print(f"{status:<5} {args.name} build ({reason}, {figures})", flush=True)
         return 1
-    print(f"BUILT {args.name} ({seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
+    print(f"BUILT {args.name} ({figures})", flush=True)
     return 0
 
 
@@ -186,12 +248,13 @@ def command_run(args):
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     (out / "status").unlink(missing_ok=True)
-    start, cpu = time.monotonic(), child_cpu()
+    start, cpu = time.monotonic(), Cpu()
     print(f"RUN   {args.name}", flush=True)
-    status, reason, log = simulate(args, out)
-    seconds, cpu = time.monotonic() - start, child_cpu() - cpu
+    status, reason, log = simulate(args, out, cpu)
+    seconds = time.monotonic() - start
     (out / "status").write_text(f"{status} {reason}\n")
-    (out / "seconds").write_text(f"{seconds:.1f} {cpu:.1f}\n")
+    (out / "seconds").write_text(f"{seconds:.1f} {cpu.total:.1f} {cpu.run:.1f} {args.timeout:g}\n")
+    figures = f"{seconds:.1f} s, cpu {cpu.total:.1f} s; {limit_note(args.timeout, cpu.run)}"
 
     try:
         known = read_known(args.known)
@@ -200,7 +263,7 @@ def command_run(args):
         known = {}
     if status == "PASS":
         note = "; listed as a known issue, remove it from the list" if args.name in known else ""
-        print(f"PASS  {args.name} ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s{note})", flush=True)
+        print(f"PASS  {args.name} ({reason}, {figures}{note})", flush=True)
         return 0
     if log and args.name not in known:
         for line in notable_lines(log):
@@ -208,8 +271,17 @@ def command_run(args):
     if args.name in known:
         print(f"KNOWN {args.name} ({status}: {reason}; known issue: {known[args.name]})", flush=True)
         return 0
-    print(f"{status:<5} {args.name} ({reason}, {seconds:.1f} s, cpu {cpu:.1f} s)", flush=True)
+    print(f"{status:<5} {args.name} ({reason}, {figures})", flush=True)
     return 0 if args.no_fail else 1
+
+
+def read_limit(out):
+    """Return (run limit, run cpu) from a test's seconds file, or None."""
+    try:
+        fields = (Path(out) / "seconds").read_text().split()
+        return float(fields[3]), float(fields[2])
+    except (OSError, IndexError, ValueError):
+        return None
 
 
 def command_summary(args):
@@ -221,22 +293,30 @@ def command_summary(args):
         return 1
 
     passed, failed, known_failed = 0, 0, 0
+    tight = []
     print("Summary:")
     for name in args.tests:
         status_file = Path(args.out) / name / "status"
         if status_file.exists():
             status, _, reason = status_file.read_text().strip().partition(" ")
+            limit = read_limit(Path(args.out) / name)
         else:
-            status, reason = "ERROR", "no result was written"
+            status, reason, limit = "ERROR", "no result was written", None
+        if limit is None:
+            note = "no figures"
+        else:
+            note = limit_note(*limit)
+            if limit[1] > 0 and limit[0] < LIMIT_MARGIN * limit[1]:
+                tight.append(name)
         if status == "PASS":
             passed += 1
-            print(f"  PASS  {name}")
+            print(f"  PASS  {name} ({note})")
         elif name in known:
             known_failed += 1
-            print(f"  KNOWN {name} ({known[name]})")
+            print(f"  KNOWN {name} ({known[name]}; {note})")
         else:
             failed += 1
-            print(f"  {status:<5} {name} ({reason})")
+            print(f"  {status:<5} {name} ({reason}; {note})")
 
     # Flag list entries that name no registered test
     registered = set(args.registered.split()) if args.registered else set(args.tests)
@@ -248,6 +328,8 @@ def command_summary(args):
         print("No test is registered.")
     if known_failed:
         print(f"{known_failed} known issues ran and failed as listed in {args.known}")
+    if tight:
+        print(f"{len(tight)} run limits under {LIMIT_MARGIN}x the run's cpu time: {' '.join(tight)}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and args.tests else 1
 
