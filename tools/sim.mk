@@ -2,11 +2,15 @@
 
 # Poppy runs the regression; Verilator runs the same testbenches for coverage
 SIM ?= poppy
-TEST_TIMEOUT ?= 300
+# Wall-clock limits only stop a hung simulator, because the cycle watchdog
+# fails a stuck test. Set each to at least twelve times the CPU time of the
+# run or build, so that it stays at four times on a machine three times
+# slower. The default covers runs of up to 50 s.
+TEST_TIMEOUT ?= 600
 SIM_COVERAGE ?= 0
-# A Verilator model of the top compiles for many minutes, and tests that share
-# it wait for it under the build limit
-VERILATOR_BUILD_TIMEOUT ?= 3600
+# A Verilator model of the top compiles for up to 450 s of CPU time, and tests
+# that share it wait for it under the build limit
+VERILATOR_BUILD_TIMEOUT ?= 5400
 # Compile jobs of one Verilator model, outside make's job server, whose slots
 # the tests that wait on a shared model would otherwise hold
 VERILATOR_BUILD_JOBS ?= 4
