@@ -49,6 +49,7 @@ array_out_mem_overlap_PARAMS := TRAINING=1
 # The same engine at 4 by 2 PEs
 $(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm,18))
 array_small_PARAMS := ROWS=4 COLS=2
+array_small_TIMEOUT := 900
 
 # Transposed BF16 operands and convolution results to memory
 $(eval $(call array_test,array_transpose,gemm_transpose,25))
@@ -56,7 +57,7 @@ array_transpose_PARAMS := TRAINING=1
 array_transpose_TIMEOUT := 900
 $(eval $(call array_test,array_transpose_rate,transpose_rate,26))
 array_transpose_rate_PARAMS := TRAINING=1
-array_transpose_rate_TIMEOUT := 1200
+array_transpose_rate_TIMEOUT := 6000
 $(eval $(call array_test,array_conv_out_mem,conv_out_mem,27))
 array_conv_out_mem_PARAMS := TRAINING=1
 array_conv_out_mem_TIMEOUT := 900

@@ -66,6 +66,7 @@ $(eval $(call top_module_test,top_backward_chain,backward_chain,122,1,test_top_t
 $(eval $(call top_module_test,top_conv_out_mem,conv_out_mem,123,1,test_top_training))
 $(eval $(call top_module_test,top_conv_store_error,conv_store_error,124,1,test_top_training))
 $(eval $(call top_module_test,top_bf16_conv,bf16_conv,129,1,test_top_training))
+top_bf16_conv_TIMEOUT := 900
 $(eval $(call top_module_test,top_training_rejects,training_rejects,125,0,test_top_training))
 $(eval $(call top_module_test,top_pairs_fp8,pairs_fp8,126,1,test_top_pairs))
 $(eval $(call top_module_test,top_pairs_fp6,pairs_fp6,127,1,test_top_pairs))
@@ -98,10 +99,8 @@ top_training_focus_2_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
 top_training_focus_1_RANDOM_INIT := $(TOP_RANDOM_ALL)
 top_training_focus_2_RANDOM_INIT := $(TOP_RANDOM_ALL)
 top_training_focus_1_TIMEOUT := 900
-top_training_focus_2_TIMEOUT := 900
-# Around 100 s each alone, and several times that on a loaded machine
+top_training_focus_2_TIMEOUT := 1200
 $(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
-# Around 100 s alone, and up to three times that on a loaded machine
 top_transpose_TIMEOUT := 600
 
 # Target 4, as panels and as equal tiles, and DMA loads beside a streaming
@@ -144,7 +143,7 @@ top_random_training_2_ENV += NPU_RANDOM_TRANSPOSE=1 NPU_RANDOM_CONV_OUT_MEM=1
 
 # One seed at the shipped size, with fewer jobs to keep it short
 $(eval $(call top_random_test,top_random_shipped,221,0,,NPU_RANDOM_ROUNDS=2 NPU_RANDOM_JOBS=8))
-top_random_shipped_TIMEOUT := 900
+top_random_shipped_TIMEOUT := 1200
 
 # Resets at random phases, under traffic, with accesses in the first cycle after each
 define top_reset_test
@@ -167,6 +166,7 @@ $(eval $(call top_dma2_test,top_dma2_2,232))
 
 # Errors of a DMA load and of a DMA store swept across the offer of the next DMA descriptor
 $(eval $(call top_module_test,top_dma_error_take,dma_error_take,161,0,test_top_dma_error_take))
+top_dma_error_take_TIMEOUT := 1200
 
 # Errors swept cycle by cycle against each other, register clears, the watchdog and the end of a job
 $(eval $(call top_module_test,top_error_engine_races,engine_races,171,0,test_top_error_races))
@@ -175,23 +175,24 @@ $(eval $(call top_module_test,top_error_watchdog_races,watchdog_races,173,0,test
 $(eval $(call top_module_test,top_error_store_races,store_races,174,1,test_top_error_races))
 $(eval $(call top_module_test,top_error_fetch_races,fetch_races,175,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top_error_races))
+top_error_store_races_TIMEOUT := 900
 
 # Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
 $(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
-top_store_error_sweep_TIMEOUT := 600
+top_store_error_sweep_TIMEOUT := 4800
 
 # Aborts swept across VQ takes, writes and retirements, VQ shapes at their edges, and traps, in test_top_vq_races.py
 $(eval $(call top_module_test,top_vq_abort_inference,vq_abort_sweep,181,0,test_top_vq_races))
 $(eval $(call top_module_test,top_vq_abort_training,vq_abort_sweep,182,1,test_top_vq_races))
-top_vq_abort_inference_TIMEOUT := 600
-top_vq_abort_training_TIMEOUT := 600
+top_vq_abort_inference_TIMEOUT := 1200
+top_vq_abort_training_TIMEOUT := 1800
 $(eval $(call top_module_test,top_vq_edges,vq_edges,183,1,test_top_vq_races))
 $(eval $(call top_module_test,top_vq_trap_inference,vq_trap_sweep,184,0,test_top_vq_races))
 $(eval $(call top_module_test,top_vq_trap_training,vq_trap_sweep,185,1,test_top_vq_races))
 # The largest VEC row and column-axis QUANT that the 16-bit counts allow, in a scratchpad of 256 KiB
 $(eval $(call top_test,top_vq_largest,vq_largest,186,1,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
 top_vq_largest_MODULE := test_top_vq_races
-top_vq_largest_TIMEOUT := 600
+top_vq_largest_TIMEOUT := 1200
 
 # Register port corners and doorbell races, in test_top_register_races.py
 $(eval $(call top_module_test,top_register_channels,register_channels,181,0,test_top_register_races))

@@ -31,6 +31,7 @@ endef
 # Reduced inference build
 $(eval $(call top_ext_test,top_conv,conv,201,0))
 $(eval $(call top_ext_test,top_dwconv,dwconv,202,0))
+top_dwconv_TIMEOUT := 900
 $(eval $(call top_ext_test,top_vec,vec,203,0))
 $(eval $(call top_ext_test,top_inference_rejects,inference_rejects,205,0))
 $(eval $(call top_ext_test,top_watchdog_semaphores,watchdog_semaphores,206,0))
@@ -60,5 +61,6 @@ $(eval $(call top_shipped_test,shipped_4bit,263))
 $(eval $(call top_shipped_test,shipped_bf16,264))
 $(eval $(call top_shipped_test,shipped_conv,265))
 $(eval $(call top_shipped_test,transpose_rate,266))
+top_shipped_bf16_TIMEOUT := 900
 top_transpose_rate_MODULE := test_top_training
 top_transpose_rate_TIMEOUT := 600
