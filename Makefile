@@ -161,10 +161,13 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 	@$(call sim_test,$*) --no-fail
 
 # Start the longest tests first, so that a parallel run does not end on one
-# of them started last
-TESTS_FIRST := array_transpose_rate array_out_mem_rate array_tile_sweep top_random_shipped \
-  top_perf top_perf_tiled top_dma_under_gemm top_dwconv array_small top_transpose model
-TESTS_ORDERED = $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
+# of them started last. The list holds those that took longest, by CPU time,
+# and a pattern takes every part of a split test.
+TESTS_FIRST := array_transpose_rate top_store_error_sweep% array_out_mem_rate_% top_vq_abort_% \
+  top_vq_largest top_perf_tiled top_dma_under_gemm top_dma_error_take top_training_focus_% \
+  top_random_shipped top_perf top_dwconv top_error_store_races array_small top_shipped_bf16 \
+  top_bf16_conv top_overlap_inference top_transpose
+TESTS_ORDERED = $(foreach t,$(TESTS_FIRST),$(filter $t,$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test: $(addprefix test-run-,$(TESTS_ORDERED))
 	@$(PYTHON) dv/run_test.py summary --out $(BUILD)/test --known $(KNOWN_ISSUES) $(TESTS)
@@ -227,10 +230,13 @@ COVERAGE_BUILD_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERA
   $(foreach t,$(COVERAGE_BUILDERS),$(if $(filter $(COVERAGE_SLOW_MODELS),$($t_TOP)),,$t))
 
 # Run the longest tests first, so that the run does not end on one of them
-# started last. The list holds those that took longest in a coverage run.
-COVERAGE_LONGEST := top_training_focus_2 top_training_focus_1 top_random_inference_1 top_dma2_2 top_dwconv \
-  array_small top_transpose top_random_training_2 top_dma2_1 spm_full top_random_inference_2
-COVERAGE_ORDER := $(filter $(COVERAGE_TESTS),$(COVERAGE_LONGEST)) $(filter-out $(COVERAGE_LONGEST),$(COVERAGE_TESTS))
+# started last. The list holds those that took longest in a coverage run, and
+# a pattern takes every part of a split test.
+COVERAGE_LONGEST := top_store_error_sweep% top_vq_abort_% top_vq_largest top_dma_error_take \
+  top_training_focus_% top_error_store_races top_random_inference_1 top_retire_queue top_dma2_2 \
+  top_error_clear_races top_dwconv top_random_training_2 array_small
+COVERAGE_ORDER := $(foreach t,$(COVERAGE_LONGEST),$(filter $t,$(COVERAGE_TESTS))) \
+  $(filter-out $(COVERAGE_LONGEST),$(COVERAGE_TESTS))
 
 .PHONY: $(addprefix coverage-build-,$(COVERAGE_BUILDERS))
 $(addprefix coverage-build-,$(COVERAGE_BUILDERS)): coverage-build-%:
