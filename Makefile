@@ -165,7 +165,7 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 # and a pattern takes every part of a split test.
 TESTS_FIRST := array_transpose_rate top_store_error_sweep% array_out_mem_rate_% top_vq_abort_% \
   top_vq_largest top_perf_tiled top_dma_under_gemm top_dma_error_take top_training_focus_% \
-  top_random_shipped top_perf top_dwconv top_error_store_races array_small top_shipped_bf16 \
+  top_random_shipped top_perf top_dwconv array_tile_sweep_% top_error_store_races array_small top_shipped_bf16 \
   top_bf16_conv top_overlap_inference top_transpose
 TESTS_ORDERED = $(foreach t,$(TESTS_FIRST),$(filter $t,$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 
