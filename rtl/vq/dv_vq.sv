@@ -44,6 +44,7 @@ module dv_vq
   logic                             seq_busy;
   logic                             seq_cmd_ready;
   logic                             cmd_is_smx;
+  logic                             cmd_smx_valid;
   logic                             vq_clear;
 
   // Read groups
@@ -133,7 +134,12 @@ module dv_vq
   // A SOFTMAX starts on an empty engine and VEC and QUANT wait for it, so the two sequencers
   // never share the quantizer or the write path
   assign vq_clear = !seq_busy && !head_valid && quant_idle && vec_empty;
-  assign vq_cmd_cmd_ready = cmd_is_smx ? (smx_cmd_ready && vq_clear) : (seq_cmd_ready && !smx_busy);
+
+  // Pick the ready term by opcode only while a descriptor is offered, because an empty queue
+  // holds an unknown descriptor
+  assign cmd_smx_valid = cmd_vq_cmd_valid && cmd_is_smx;
+  assign vq_cmd_cmd_ready = cmd_smx_valid ? (smx_cmd_ready && vq_clear) :
+      (seq_cmd_ready && !smx_busy);
 
   dv_vq_seq #(
       .TRAINING(TRAINING)
@@ -158,7 +164,7 @@ module dv_vq
   ) u_smx (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(cmd_vq_cmd_valid && cmd_is_smx && vq_clear),
+      .cmd_valid(cmd_smx_valid && vq_clear),
       .cmd_ready(smx_cmd_ready),
       .cmd(cmd_vq_cmd),
       .cmd_match(cmd_is_smx),
