@@ -3,9 +3,11 @@
 import random
 from collections import deque
 
+import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.types import LogicArray
 
 from model import quant as model_quant
 from model import softmax as model_softmax
@@ -31,6 +33,8 @@ class Bench:
         self.ports = SpmPorts.named(dut, SPM_PORTS, self.rng, image=self.spm, stall=stall,
                                     read_jitter=read_jitter, write_jitter=write_jitter, read_at="accept",
                                     log_reads=True)
+        self.idle_rng = random.Random(seed + 1)
+        self.four_state = "verilator" not in cocotb.SIM_NAME.lower()
         self.cycle = 0
         self.commands = deque()
         self.issued = deque()
@@ -50,9 +54,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.cmd_valid.value = 0
-        dut.cmd_index.value = 0
-        dut.cmd_seed.value = 0
-        dut.cmd_desc.value = 0
+        self.drive_no_command()
         dut.abort.value = 0
         self.ports.drive_idle()
         for _ in range(cycles):
@@ -64,6 +66,21 @@ class Bench:
         self.expect_at_done.clear()
         self.read_ranges.clear()
         dut.rst_n.value = 1
+
+    def drive_no_command(self):
+        """Drive the command fields as an empty queue leaves them.
+
+        The queue's storage is not reset, so its descriptor, index and seed
+        are unknown until a command is written and hold stale values after.
+        Unknown values go out in four states and random ones in two, so a
+        ready or a state that reads them without cmd_valid shows up.
+        """
+        for handle in (self.dut.cmd_desc, self.dut.cmd_index, self.dut.cmd_seed):
+            width = len(handle)
+            if self.four_state:
+                handle.value = LogicArray("X" * width)
+            else:
+                handle.value = self.idle_rng.getrandbits(width)
 
     def submit(self, desc, index, seed=0):
         self.commands.append((desc, index, seed))
@@ -110,6 +127,7 @@ class Bench:
             dut.cmd_seed.value = seed
         else:
             dut.cmd_valid.value = 0
+            self.drive_no_command()
         dut.abort.value = self.abort
 
         await ReadOnly()
