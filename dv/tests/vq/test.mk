@@ -87,3 +87,5 @@ vq_abort_states_training_ENV := VQ_TRAINING=1
 $(eval $(call vq_test,rowscale_ops,25))
 $(eval $(call vq_test,rowscale_stream,26))
 $(eval $(call vq_test,rowscale_throughput,63))
+# Attention chain of SOFTMAXes and row-scaled VECs that read their statistics
+$(eval $(call vq_test,softmax_rowscale,90))

@@ -1176,6 +1176,51 @@ async def rowscale_stream(dut):
              f"read footprints")
 
 
+@cocotb.test()
+async def softmax_rowscale(dut):
+    """The VQ half of attention over key tiles: a SOFTMAX per tile, a VEC that scales the FP32
+    accumulator O in place by alpha after every later tile, and a last VEC by recip, each reading
+    the statistics of the SOFTMAX before it. Each descriptor waits for the one before it to
+    retire, as the footprint rules order them at the top. Fresh values in O stand in for the
+    P V GEMMs, and an abort that finds the engine idle comes between a SOFTMAX and the VEC that
+    reads its statistics."""
+    bench = Bench(dut, seed=90, stall=0.3, read_jitter=9, write_jitter=9)
+    await bench.start()
+    rng = np.random.default_rng(90)
+    # The causal shape leaves rows 0 to 3 without a visible key and crosses the diagonal in every tile
+    for rows, cols, width, tiles, fmt, causal in ((40, 16, 40, 3, 2, 1), (37, 70, 24, 3, SMX_FP32, 0)):
+        for tile in range(tiles):
+            # Score the tile, keeping the statistics of the tile before it
+            desc, end = smx_layout(0x10000, rows, cols, fmt=fmt, init=int(tile == 0), norm=0,
+                                   causal=causal, q0=0, k0=tile * cols + 4)
+            fill_fp32(bench.spm, desc.src_addr, desc.src_pitch, smx_scores(rng, rows, cols))
+            await run_rowscale(dut, bench, [desc])
+            if tile == 1:
+                await bench.abort_and_wait()
+                log(dut, f"abort of the idle engine at cycle {bench.cycle}")
+
+            # Rescale O by alpha, after fresh P V sums on every tile but the first
+            pitch = 32 * -(-4 * width // 32)
+            fill_fp32(bench.spm, end, pitch, (rng.standard_normal((rows, width)) * 3).astype(np.float32))
+            if tile > 0:
+                scaled = enc.rowscale_descriptor(ROWSCALE_ALPHA, rows, width, end, end, desc.stats_addr,
+                                                 src_pitch=pitch, dst_pitch=pitch, flag_mode=1)
+                await run_rowscale(dut, bench, [scaled])
+            log(dut, f"SOFTMAX {rows}x{cols} tile {tile}{' and VEC by alpha' if tile else ''}: match")
+
+        # Normalize O by recip
+        scaled = enc.rowscale_descriptor(ROWSCALE_RECIP, rows, width, end, end, desc.stats_addr,
+                                         src_pitch=pitch, dst_pitch=pitch, flag_mode=1)
+        await run_rowscale(dut, bench, [scaled])
+        log(dut, f"{tiles} tiles of {rows}x{cols}, O {rows}x{width}: VEC by recip matches")
+
+        # Check that query rows with no visible key end with O = 0
+        if causal:
+            output = smx_read_fp32(bench.spm, end, pitch, rows, width)
+            assert (output[:4] == 0).all(), f"fully masked rows of O are not 0: {output[:4]}"
+            assert (output[4:] != 0).any(), "no visible row of O is nonzero"
+
+
 async def count_sequencer(dut, counts):
     """Count the cycles in which the read sequencer holds a descriptor, and its stalls."""
     seq = dut.u_dut.u_seq
