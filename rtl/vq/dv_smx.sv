@@ -173,7 +173,7 @@ module dv_smx
       end else if (end_fire) begin
         busy_q <= 1'b0;
       end
-      if (abort && !abort_q) begin
+      if (abort && !abort_q && (busy_q || seq_busy || tag_valid)) begin
         drain_q <= DRAIN_W'(DRAIN);
       end else if (drain_q != '0) begin
         drain_q <= drain_q - 1'b1;
@@ -181,7 +181,8 @@ module dv_smx
     end
   end
 
-  // The pipelines run freely while they drain after an abort, and their results are dropped
+  // The pipelines run freely while they drain after an abort, and their results are dropped. An
+  // abort that finds the stage empty starts no drain, so the engine stays idle through it.
   assign live   = !abort && (drain_q == '0);
   assign enable = advance || !live;
   assign busy   = busy_q;
