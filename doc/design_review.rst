@@ -431,3 +431,124 @@ regression today.
        ``top_transpose_rate``, ``dma_error_take``, ``top_dma_error_take``,
        ``array_conv_rate``
      - Runs; ``make synth`` outside CI
+
+Softmax
+-------
+
+The softmax plan was reviewed before design work by a reviewer who had only
+the requirements and the plan. The reviewer found the tiled recurrence
+correct (no ``alpha`` on the first tile with ``acc`` 0, a last VEC by
+``1 / d``), ``d`` always between 1 and the key count, and the footprint
+rules enough to order the statistics. The rows S1 to S7 are that review's
+findings. The rows after them are faults found while the feature was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 16 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - S1
+     - Scores near 10^4 with ``scale`` 1/sqrt(128): rounding ``scale * x``
+       to FP32 before the maximum is subtracted moves an output by 2^-14.2,
+       over the 2^-16 limit. An FP32 product with log2(e) breaks the power
+       limit, and a power 2^-20 low compounds over 4,096 rescales of an
+       ascending row to 2^-15.
+     - High
+     - ``y`` is one fixed-point product with 24 fraction bits and a 32-bit
+       constant, the running maximum is an integer in the log2 domain, so
+       every rescale is an exact exponent shift, and the specification
+       derives the output limit.
+     - ``softmax_rows_short``, ``softmax_rows_long``, ``model``
+     - Runs
+   * - S2
+     - A row [0, -100] with ``init`` and ``norm``: the exact output
+       3.7e-44 is subnormal and no FP32 value is within 2^-16 of it, and
+       for [0, -200] the FP32 result is 0.
+     - Medium
+     - Relative limits apply to results of at least 2^-126, and an
+       absolute error of 2^-149 below. Results from about 2^-130 to
+       2^-126 miss that absolute limit with FP32 statistics, which the
+       Accuracy section states.
+     - ``softmax_rows_short``; the band below 2^-126 in
+       ``softmax_rows_subnormal``, ``softmax_model_subnormal`` and
+       ``model_softmax_subnormal``
+     - Runs; the band is a known issue
+   * - S3
+     - A causal tile on the diagonal with ``q0 = k0`` and C = 64: a
+       partial pair of row 0 sees only masked columns, merging (-Inf, 0)
+       with (-Inf, 0) gives exp(-Inf + Inf) = NaN, and the row's ``d``,
+       ``1 / d`` and O become NaN although the row has a valid element.
+     - High
+     - The merge factor is exactly 1 for equal maxima and exactly 0 when
+       the smaller maximum is -Inf, so (-Inf, +0) is the identity, and a
+       fully masked row keeps (-Inf, 0) and ends with O = 0.
+     - ``softmax_attention_masked``, ``softmax_attention_open``,
+       ``softmax_specials``, ``vq_softmax_rowscale``, ``smx_rows_merge_directed``
+     - Runs
+   * - S4
+     - Attention over 197 keys in tiles of 64: the last tile has C = 5, an
+       MX output with C not a multiple of 32 was illegal, and zero padding
+       gives the padded keys weight in ``d`` and P.
+     - Medium
+     - MX output allows a partial last block: columns past C are -Inf in
+       the statistics, and their elements are written as zero without
+       changing the block's scale.
+     - ``softmax_attention_open``, ``softmax_attention_masked``,
+       ``softmax_specials``, ``vq_softmax_mx``
+     - Runs
+   * - S5
+     - The rate limit of 8,192 x 1.1 cycles for 256 x 256 also passed a
+       design with no overlap of the two passes, and passes that fully
+       overlap would need 32 powers and all four read ports, more with the
+       statistics reads.
+     - Medium
+     - One 16-lane datapath interleaves the statistics pass and the output
+       pass by groups of 16 rows, two reads per cycle with room for the
+       statistics. The ideal stays 8,192 cycles.
+     - ``softmax_rate_init``, ``softmax_rate_continue``,
+       ``softmax_rate_short``, ``vq_softmax_throughput``
+     - Runs
+   * - S6
+     - A row [0, -100] with ``flag_mode`` 2: the power of -100 underflows,
+       sets underflow and aborts an ordinary softmax.
+     - Low
+     - SOFTMAX raises no underflow and traps only on invalid.
+     - ``softmax_specials``, ``vq_softmax_specials``
+     - Runs
+   * - S7
+     - VEC walks stripes of 16 columns, so with a row scale every cycle
+       needs a new row's factor, and 16-byte records add half a read per
+       cycle, which with a residual add cuts the rate to 89%.
+     - Low
+     - The statistics are four packed FP32 vectors, the factors are read
+       ahead on ports that the source leaves free, and the stated rate
+       allows one lost cycle in 32 with a residual add.
+     - ``softmax_rate_vec``, ``vq_rowscale_throughput``
+     - Runs
+   * - 40
+     - At the top level the VQ engine's command ready went unknown while
+       the command processor's queue offered no descriptor: the ready
+       term was chosen by the opcode of the unreset queue entry, and the
+       SOFTMAX and VEC/QUANT terms differ after an abort and while a VEC
+       runs.
+     - High
+     - The opcode selects the ready term only under a valid command. The
+       VQ unit testbench now drives unknown descriptor fields whenever it
+       offers none.
+     - ``top_registers``, ``top_vq_edges``, ``softmax_chain_timing``,
+       ``vq_softmax_rowscale``, ``vq_vec_ops``, the checker's ``a_known``
+     - Runs
+   * - 41
+     - The command processor refused reserved bits in the fields of VEC
+       operations that a descriptor does not enable, where the
+       specification says those fields are not checked.
+     - Low
+     - Reserved bits of a VEC field are checked only when its operation is
+       enabled, as the model does.
+     - ``cmd_softmax_decode``, ``cmd_all``
+     - Runs
