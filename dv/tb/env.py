@@ -15,8 +15,11 @@ from model import encode as enc
 from model.npu import Npu
 
 from .axi_memory import AxiMemory, MemoryConfig
+from .clocking import Cycles
 
 CLOCK_PS = 2500
+PAGE_BYTES = 4096
+ZERO_PAGE = bytes(PAGE_BYTES)
 
 # cocotbext-axi reads Event.data, which cocotb 2.1 flags on every access
 warnings.filterwarnings("ignore", message="The data field will be removed", category=DeprecationWarning)
@@ -122,6 +125,7 @@ class Env:
         self.in_reset = False
         self.reset_faults = []
         self.driver = None
+        self.ring_copy = None
 
     # Start-up and reset
 
@@ -142,7 +146,9 @@ class Env:
             await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         await Timer(1, unit="ns")
-        self._clock_task = cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
+
+        # Toggle the clock from the simulator interface, since a Python clock wakes Python at both edges of every cycle
+        self._clock_task = cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps", impl="gpi").start())
         self.mem = AxiMemory(self.dut, self.clock, self.dut.rst_n, CLOCK_PS, self.config, seed=self.seed)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.dut, "s_axil"), self.clock, self.dut.rst_n, reset_active_level=False)
         self.axil.write_if.log.setLevel("WARNING")
@@ -253,7 +259,7 @@ class Env:
         while not await self.read("STATUS") & STATUS_STOPPED:
             if self.cycle() - start > max_cycles:
                 raise TestFailure(f"STATUS.STOPPED not set {max_cycles} cycles after ENABLE was cleared")
-            await ClockCycles(self.clock, 16)
+            await Cycles(self.clock, 16, CLOCK_PS)
 
     async def read64(self, low):
         lo = await self.read(low)
@@ -304,16 +310,32 @@ class Env:
         pieces posts TAIL in random steps, with gaps, inside jobs.
         """
         model.load_ring(ring)
+        self.ring_copy = (ring, model.mem, dict(ring.slots))
         results = model.run()
         self.driver = await self.program_ring(ring, watchdog=watchdog)
         return await self._finish(ring, model, results, pieces, use_irq, max_cycles)
 
     async def run_more(self, ring, model, pieces=False, use_irq=False, max_cycles=200_000):
         """Post the jobs added to a running ring since the last call, and compare again."""
-        ring.write_to(model.mem)
+        self.write_ring(ring, model.mem)
         model.tail = ring.tail % ring.entries
         results = model.run()
         return await self._finish(ring, model, results, pieces, use_irq, max_cycles)
+
+    def write_ring(self, ring, memory):
+        """Copy the ring's slots into memory, skipping those this call already copied there unchanged.
+
+        A ring of a long test holds thousands of slots, and copying them all
+        before each run took much of its time.
+        """
+        copied = self.ring_copy
+        if copied is None or copied[0] is not ring or copied[1] is not memory:
+            copied = self.ring_copy = (ring, memory, {})
+        slots = copied[2]
+        for slot, data in ring.slots.items():
+            if slots.get(slot) is not data:
+                memory.write(ring.base + enc.DESC_BYTES * slot, data)
+                slots[slot] = data
 
     async def _finish(self, ring, model, results, pieces, use_irq, max_cycles):
         poster = cocotb.start_soon(self.driver.post(ring.tail, pieces))
@@ -335,11 +357,11 @@ class Env:
                 now_head = await self.read("HEAD")
                 raise TestFailure(f"watchdog: no completion after {max_cycles} cycles (HEAD {now_head}, expected {head}, STATUS 0x{status:x})")
             if use_irq:
-                await First(RisingEdge(self.dut.irq), ClockCycles(self.clock, poll * 4))
+                await First(RisingEdge(self.dut.irq), Cycles(self.clock, poll * 4, CLOCK_PS))
                 if int(self.dut.irq.value):
                     await self.service_irq()
             else:
-                await ClockCycles(self.clock, poll)
+                await Cycles(self.clock, poll, CLOCK_PS)
             if poster is not None and not poster.done():
                 continue
             status = await self.read("STATUS")
@@ -386,17 +408,30 @@ class Env:
 
     def compare_memory(self, model, skip=()):
         """Compare every defined byte of every page either side has touched."""
-        pages = {addr for addr, _, _ in model.mem.ranges()}
-        pages |= set(self.mem.mem.segs)
+        model_pages = model.mem.pages
+        seen_pages = self.mem.mem.segs
+        undefined = model.mem.undefined
+        fill = bytes([model.mem.fill]) * PAGE_BYTES
+        pages = {number * PAGE_BYTES for number in model_pages}
+        pages |= set(seen_pages)
         mismatches = []
         compared = 0
         for page in sorted(pages):
-            expected = np.frombuffer(model.mem.read(page, 4096), dtype=np.uint8)
-            defined = model.mem.defined_mask(page, 4096)
-            for lo, hi in skip:
-                if lo < page + 4096 and page < hi:
-                    defined[max(lo, page) - page : min(hi, page + 4096) - page] = False
-            seen = np.frombuffer(self.mem.read(page, 4096), dtype=np.uint8)
+            number = page // PAGE_BYTES
+            expected_bytes = model_pages.get(number, fill)
+            seen_bytes = seen_pages.get(page, ZERO_PAGE)
+            skipped = [(lo, hi) for lo, hi in skip if lo < page + PAGE_BYTES and page < hi]
+
+            # Count the defined bytes alone where both images hold the same bytes
+            if expected_bytes == seen_bytes and not skipped:
+                mask = undefined.get(number)
+                compared += PAGE_BYTES if mask is None else PAGE_BYTES - int(np.count_nonzero(mask))
+                continue
+            expected = np.frombuffer(expected_bytes, dtype=np.uint8)
+            defined = model.mem.defined_mask(page, PAGE_BYTES)
+            for lo, hi in skipped:
+                defined[max(lo, page) - page : min(hi, page + PAGE_BYTES) - page] = False
+            seen = np.frombuffer(seen_bytes, dtype=np.uint8)
             bad = np.nonzero(defined & (expected != seen))[0]
             compared += int(defined.sum())
             for offset in bad[: 8 - len(mismatches)]:

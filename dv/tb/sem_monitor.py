@@ -8,6 +8,8 @@ from cocotb.triggers import FallingEdge
 from model import encode as enc
 from model.npu import Context, _handler
 
+from .clocking import idle, next_active
+
 WORD_BYTES = 32
 WORD_ADDR_W = 15
 RECORD_ID = 32
@@ -98,8 +100,9 @@ class JobGuard:
 class SemMonitor:
     """Watches accepted scratchpad requests and WAIT grants against the ring.
 
-    Samples at every falling clock edge, so a request taken or a WAIT
-    granted at the next rising edge is seen once. A request of a queue's
+    Samples at falling clock edges, so a request taken or a WAIT granted
+    at the next rising edge is seen once, and sleeps through cycles in
+    which no request, grant or B response is offered. A request of a queue's
     engine to a word guarded by a WAIT of that queue that has not passed yet
     is a violation. Jobs advance at each completion record's B response.
     """
@@ -140,17 +143,22 @@ class SemMonitor:
 
     async def _run(self):
         dut = self.dut
+        clock, reset = dut.clk, dut.rst_n
         take_signal = self.spm.probe_take
         addr_signal = self.spm.probe_addr
         grant_signal = self.sem.probe_grant
+        b_valid, b_ready, b_id = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid
+        quiet = (take_signal, grant_signal, b_valid)
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value):
+            if not int(reset.value):
+                await next_active(clock, quiet + (reset,))
                 continue
             job = self._current()
             take_value = take_signal.value
             if not take_value.is_resolvable:
                 self.violations.append(f"cycle {self.env.cycle()}: scratchpad request valid or ready unknown ({take_value})")
+                await FallingEdge(clock)
                 continue
             take = int(take_value)
             if take and job is not None:
@@ -158,9 +166,15 @@ class SemMonitor:
             grant = int(grant_signal.value)
             if grant:
                 self._take_grants(job, grant)
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) and int(dut.m_axi_bid.value) == RECORD_ID:
+            if int(b_valid.value) and int(b_ready.value) and int(b_id.value) == RECORD_ID:
                 self.job += 1
                 self.grants = {queue: 0 for queue in QUEUE_NAMES}
+
+            # Sleep while no request, grant or B response is offered
+            if not idle(quiet):
+                await FallingEdge(clock)
+            else:
+                await next_active(clock, quiet)
 
     def _check_requests(self, job, take, addrs):
         port = 0

@@ -10,6 +10,7 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_DMA_WR_DECERR, ERR_DMA_WR_SLVERR, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.clocking import idle, next_active
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.sem_monitor import find_instance
 from tb.timing import JobAreas, clear_error_report, missing_offsets, raise_failures
@@ -83,30 +84,40 @@ class TakeProbe:
 
     async def _watch(self):
         dut = self.env.dut
-        checker = self.checker
+        clock = dut.clk
+        offer_valid, offer_ready = self.checker.cmd_dma_cmd_valid, self.checker.dma_cmd_cmd_ready
+        r_valid, r_ready, r_resp, r_id = dut.m_axi_rvalid, dut.m_axi_rready, dut.m_axi_rresp, dut.m_axi_rid
+        b_valid, b_ready, b_resp, b_id = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bresp, dut.m_axi_bid
+        quiet = (offer_valid, r_valid, b_valid)
         pending = None
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(dut.clk)
             cycle = self.env.cycle()
 
             # Note when a descriptor is first offered and when it is taken
-            if int(checker.cmd_dma_cmd_valid.value):
+            if int(offer_valid.value):
                 if pending is None:
                     pending = Offer(cycle)
                     self.offers.append(pending)
-                if int(checker.dma_cmd_cmd_ready.value):
+                if int(offer_ready.value):
                     pending.taken = cycle
                     pending = None
             else:
                 pending = None
 
             # Note SLVERR and DECERR responses on the DMA's IDs
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
-                if int(dut.m_axi_rresp.value) >= RESP_SLVERR and int(dut.m_axi_rid.value) < READ_IDS:
+            if int(r_valid.value) and int(r_ready.value):
+                if int(r_resp.value) >= RESP_SLVERR and int(r_id.value) < READ_IDS:
                     self.errors.append(("R", cycle))
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
-                if int(dut.m_axi_bresp.value) >= RESP_SLVERR and int(dut.m_axi_bid.value) < WRITE_IDS:
+            if int(b_valid.value) and int(b_ready.value):
+                if int(b_resp.value) >= RESP_SLVERR and int(b_id.value) < WRITE_IDS:
                     self.errors.append(("B", cycle))
+
+            # Sleep while nothing is offered and no response is on either port
+            if not idle(quiet):
+                await FallingEdge(clock)
+            else:
+                await next_active(clock, quiet)
 
 
 def rows_load(mem_addr, spm_addr, rows):

@@ -11,6 +11,7 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FIELD, ERR_FP_TRAP, ERR_OUT_WR_SLVERR, ERR_RECORD_SLVERR, ERR_WATCHDOG, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.clocking import idle, next_active
 from tb.operands import make_operand
 from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure, dma_load, dma_store, wait
 from tb.timing import JobAreas, clear_reports, find_all, finish, forget_records, issued, missing_offsets, retired
@@ -84,10 +85,18 @@ class Probe:
 
     async def _watch(self):
         dut = self.env.dut
+        clock = dut.clk
+        r_valid, r_ready, r_resp, r_id = dut.m_axi_rvalid, dut.m_axi_rready, dut.m_axi_rresp, dut.m_axi_rid
+        b_valid, b_ready, b_id, b_resp = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid, dut.m_axi_bresp
+        aw_valid, aw_ready, aw_id, aw_addr = dut.m_axi_awvalid, dut.m_axi_awready, dut.m_axi_awid, dut.m_axi_awaddr
+        lite_valid, lite_ready = dut.s_axil_wvalid, dut.s_axil_wready
+        abort_signal, irq_signal = self.cmd.cmd_dma_abort, dut.irq
+        quiet = (r_valid, b_valid, aw_valid, lite_valid, abort_signal)
+        quiet += tuple(queue.cmd_eng_cmd_valid for queue in self.queues) + tuple(queue.eng_cmd_done_valid for queue in self.queues)
         last_irq = None
         last_abort = 0
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(dut.clk)
             cycle = self.env.cycle()
             events = self.events
 
@@ -104,26 +113,32 @@ class Probe:
                         events.errors.append((cycle, index, code, fault))
 
             # Note port events
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
-                if int(dut.m_axi_rresp.value) >= RESP_SLVERR:
-                    if int(dut.m_axi_rid.value) < READ_IDS:
+            if int(r_valid.value) and int(r_ready.value):
+                if int(r_resp.value) >= RESP_SLVERR:
+                    if int(r_id.value) < READ_IDS:
                         events.r_errors.append(cycle)
                     else:
                         events.fetch_errors.append(cycle)
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
-                events.b_beats.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
-            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == RECORD_ID:
-                events.aw_record.append((cycle, int(dut.m_axi_awaddr.value)))
-            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+            if int(b_valid.value) and int(b_ready.value):
+                events.b_beats.append((cycle, int(b_id.value), int(b_resp.value)))
+            if int(aw_valid.value) and int(aw_ready.value) and int(aw_id.value) == RECORD_ID:
+                events.aw_record.append((cycle, int(aw_addr.value)))
+            if int(lite_valid.value) and int(lite_ready.value):
                 events.lite_writes.append(cycle)
-            abort = int(self.cmd.cmd_dma_abort.value)
+            abort = int(abort_signal.value)
             if abort and not last_abort:
                 events.aborts.append(cycle)
             last_abort = abort
-            irq = int(dut.irq.value)
+            irq = int(irq_signal.value)
             if irq != last_irq:
                 events.irq.append((cycle, irq))
                 last_irq = irq
+
+            # Sleep while the queues and ports are idle and irq holds its level
+            if not idle(quiet):
+                await FallingEdge(clock)
+            else:
+                await next_active(clock, quiet + (irq_signal,))
 
 
 class Rig(JobAreas):
@@ -550,9 +565,13 @@ async def clear_races(dut):
         env.mem.add_latency(record, record + 64, write=latency)
         probe.begin()
 
+        # Sample the record's AW handshake here too, since the probe may run after this task at the same edge
         async def clear():
             while not any(addr == record for _, addr in probe.events.aw_record):
                 await FallingEdge(dut.clk)
+                if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and int(dut.m_axi_awid.value) == RECORD_ID \
+                        and int(dut.m_axi_awaddr.value) == record:
+                    break
             for _ in range(clear_after):
                 await FallingEdge(dut.clk)
             value = bit if register == "IRQ_STATUS" else ERR_VALID if register == "ERR_CODE" else 0
