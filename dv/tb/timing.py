@@ -1,5 +1,6 @@
 """Error timing helpers"""
 
+import os
 import time
 
 from tb.env import ERR_VALID, IRQ_ALL, TestFailure, dma_load, random_bytes
@@ -125,6 +126,20 @@ async def clear_error_report(env, model, code):
         problems.append(f"ERR_CODE 0x{err:x}, expected code 0x{code:02x}")
     await clear_reports(env, model)
     return problems
+
+
+def sweep_part():
+    """(part, parts) from NPU_SWEEP_PART and NPU_SWEEP_PARTS, by default (0, 1).
+
+    A sweep split into parts runs every parts-th of its cases in each part,
+    starting from the part's own number, so that the parts run side by side
+    and every case runs in exactly one of them.
+    """
+    part = int(os.environ.get("NPU_SWEEP_PART", 0))
+    parts = int(os.environ.get("NPU_SWEEP_PARTS", 1))
+    if parts < 1 or not 0 <= part < parts:
+        raise TestFailure(f"sweep part {part} of {parts} does not exist")
+    return part, parts
 
 
 def missing_offsets(offsets, side):

@@ -176,13 +176,20 @@ $(eval $(call top_module_test,top_error_store_races,store_races,174,1,test_top_e
 $(eval $(call top_module_test,top_error_fetch_races,fetch_races,175,0,test_top_error_races))
 $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top_error_races))
 
-# Result store errors swept across the next array take, its first row, the failing descriptor's last row and the retire queue
-$(eval $(call top_module_test,top_store_error_sweep,store_error_sweep,162,1,test_top_store_error_sweep))
+# Result store errors swept across the next array take, its first row, the
+# failing descriptor's last row and the retire queue, in five parts that run
+# side by side; each part runs every fifth window of the sweep
+$(foreach part,0 1 2 3 4,$(eval $(call top_module_test,top_store_error_sweep_$(part),store_error_sweep,162,1,test_top_store_error_sweep)) \
+  $(eval top_store_error_sweep_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=5))
 top_store_error_sweep_TIMEOUT := 600
 
-# Aborts swept across VQ takes, writes and retirements, VQ shapes at their edges, and traps, in test_top_vq_races.py
-$(eval $(call top_module_test,top_vq_abort_inference,vq_abort_sweep,181,0,test_top_vq_races))
-$(eval $(call top_module_test,top_vq_abort_training,vq_abort_sweep,182,1,test_top_vq_races))
+# Aborts swept across VQ takes, writes and retirements, VQ shapes at their
+# edges, and traps, in test_top_vq_races.py. The abort sweep of each build
+# runs in two parts side by side, one for each of its two subjects.
+$(foreach part,0 1,$(eval $(call top_module_test,top_vq_abort_inference_$(part),vq_abort_sweep,181,0,test_top_vq_races)) \
+  $(eval $(call top_module_test,top_vq_abort_training_$(part),vq_abort_sweep,182,1,test_top_vq_races)) \
+  $(eval top_vq_abort_inference_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=2) \
+  $(eval top_vq_abort_training_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=2))
 top_vq_abort_inference_TIMEOUT := 600
 top_vq_abort_training_TIMEOUT := 600
 $(eval $(call top_module_test,top_vq_edges,vq_edges,183,1,test_top_vq_races))

@@ -13,10 +13,11 @@ from model import gemm as model_gemm
 from model.errors import ERR_OUT_WR_DECERR, ERR_OUT_WR_SLVERR, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.clocking import next_active
 from tb.env import Env, TestFailure, dma_load
 from tb.operands import make_operand
 from tb.sem_monitor import find_instance
-from tb.timing import JobAreas, clear_error_report, known, raise_failures
+from tb.timing import JobAreas, clear_error_report, known, raise_failures, sweep_part
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 1024
@@ -101,32 +102,47 @@ class Probe:
 
     async def _watch(self):
         dut, checker = self.env.dut, self.checker
+        aw_valid, aw_ready, aw_id, aw_addr = dut.m_axi_awvalid, dut.m_axi_awready, dut.m_axi_awid, dut.m_axi_awaddr
+        b_valid, b_ready, b_id, b_resp = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid, dut.m_axi_bresp
+        take_valid, take_ready = checker.cmd_array_cmd_valid, checker.array_cmd_cmd_ready
+        abort_signal = checker.cmd_array_abort
+        store_valid, store_ready = checker.array_mux_aw_valid, checker.mux_array_aw_ready
+        watched = (aw_valid, b_valid, take_valid, abort_signal, store_valid)
         abort_before = False
         waiting = False
+        await FallingEdge(dut.clk)
         while True:
-            await FallingEdge(dut.clk)
             cycle = self.env.cycle()
             trace = self.trace
 
             # Log the port handshakes
-            if known(dut.m_axi_awvalid) and known(dut.m_axi_awready):
-                trace.aw.append((cycle, known(dut.m_axi_awid), known(dut.m_axi_awaddr)))
-            if known(dut.m_axi_bvalid) and known(dut.m_axi_bready):
-                trace.b.append((cycle, known(dut.m_axi_bid), known(dut.m_axi_bresp)))
+            aw = known(aw_valid)
+            if aw and known(aw_ready):
+                trace.aw.append((cycle, known(aw_id), known(aw_addr)))
+            b = known(b_valid)
+            if b and known(b_ready):
+                trace.b.append((cycle, known(b_id), known(b_resp)))
 
             # Log the engine's takes and abort
-            if known(checker.cmd_array_cmd_valid) and known(checker.array_cmd_cmd_ready):
+            take = known(take_valid)
+            if take and known(take_ready):
                 trace.takes.append(cycle)
-            abort = known(checker.cmd_array_abort)
+            abort = known(abort_signal)
             if abort and not abort_before:
                 trace.aborts.append(cycle)
 
             # A store request that was not waiting for ready is new, and none may follow a cycle of abort
-            valid = known(checker.array_mux_aw_valid)
+            valid = known(store_valid)
             if valid and not waiting and abort_before:
                 trace.late.append(cycle)
-            waiting = valid and not known(checker.mux_array_aw_ready)
+            waiting = valid and not known(store_ready)
             abort_before = bool(abort)
+
+            # Sleep through idle cycles, in which no handshake, take, abort or store can be seen
+            if aw or b or take or abort or valid:
+                await FallingEdge(dut.clk)
+            else:
+                await next_active(dut.clk, watched)
 
 
 def row_stores(base, pitch, rows, cols, env, panel=1):
@@ -513,6 +529,20 @@ def at_answer(store, row):
     return event
 
 
+@dataclass
+class Window:
+    """One sweep of an error across an event, on a shape whose calibration it shares with the other windows of that shape."""
+
+    name: str
+    shape: str
+    failing: int
+    event: object
+    offsets: range
+    needed: range
+    row: int = None
+    measure: str = "error"
+
+
 @cocotb.test()
 async def store_error_sweep(dut):
     """SLVERR and DECERR on a result store swept across the next take, its first row, the failing last row and the retire queue."""
@@ -535,37 +565,55 @@ async def store_error_sweep(dut):
     ring.retire(ring.tail - ring.head)
     log.info("operands loaded")
 
+    # Shapes by calibration name, as (shape, held descriptor)
+    take = "GEMM, CONV, DWCONV and a blocked GEMM"
+    queue = "retire queue, third of seven GEMMs with {} rows"
+    queue_failing = "retire queue, second of seven GEMMs failing"
+    shapes = {
+        take: (sweep.take_shape, None),
+        queue.format(2): (lambda base: sweep.queue_shape(base, 2), 1),
+        queue.format(1): (lambda base: sweep.queue_shape(base, 1), 1),
+        queue_failing: (lambda base: sweep.queue_shape(base, 2), None),
+    }
+
     # Sweep an error on the long GEMM across the next take, the next first row and its own last row
-    take_shape = sweep.take_shape
-    timing = await hunt.calibrate("GEMM, CONV, DWCONV and a blocked GEMM", take_shape)
     offsets = range(-SPAN, SPAN + 1)
     needed = range(-NEEDED, NEEDED + 1)
-    gemm_last = len(timing["rows"][0]) - 1
-    dw_last = len(timing["rows"][2]) - 1
-    windows = (
-        ("GEMM error around the take of the CONV", 0, at_take(1), "error"),
-        ("GEMM error around the first row of the CONV", 0, at_store(1, 0), "error"),
-        ("GEMM error around the last row of the GEMM", 0, at_store(0, gemm_last), "error"),
-        ("GEMM abort around the take of the DWCONV", 0, at_take(2), "abort"),
-        ("GEMM abort around the first row of the DWCONV", 0, at_store(2, 0), "abort"),
-        ("CONV error around the first row of the DWCONV", 1, at_store(2, 0), "error"),
-        ("DWCONV error around the last row of the DWCONV", 2, at_store(2, dw_last), "error"),
-    )
-    for name, failing, event, measure in windows:
-        await hunt.window(name, take_shape, timing, failing, event, offsets, needed, measure=measure)
-        log.info("%s: %.0f s so far", name, time.monotonic() - started)
+    last_row = lambda store: lambda timing: at_store(store, len(timing["rows"][store]) - 1)
+    windows = [
+        Window("GEMM error around the take of the CONV", take, 0, lambda timing: at_take(1), offsets, needed),
+        Window("GEMM error around the first row of the CONV", take, 0, lambda timing: at_store(1, 0), offsets, needed),
+        Window("GEMM error around the last row of the GEMM", take, 0, last_row(0), offsets, needed),
+        Window("GEMM abort around the take of the DWCONV", take, 0, lambda timing: at_take(2), offsets, needed, measure="abort"),
+        Window("GEMM abort around the first row of the DWCONV", take, 0, lambda timing: at_store(2, 0), offsets, needed, measure="abort"),
+        Window("CONV error around the first row of the DWCONV", take, 1, lambda timing: at_store(2, 0), offsets, needed),
+        Window("DWCONV error around the last row of the DWCONV", take, 2, last_row(2), offsets, needed),
+    ]
 
     # Sweep an error on the first row of the third of seven GEMMs across the retirement of the second, while four wait
     for last_rows in (2, 1):
-        shape = lambda base, rows=last_rows: sweep.queue_shape(base, rows)
-        name = f"retire queue, third of seven GEMMs with {last_rows} rows"
-        timing = await hunt.calibrate(name, shape, hold=1)
-        await hunt.window(f"{name}, error after the last B of the second", shape, timing, 2, at_answer(1, 1), QUEUE_OFFSETS, QUEUE_NEEDED,
-                          hold=1, row=0)
+        windows.append(Window(f"{queue.format(last_rows)}, error after the last B of the second", queue.format(last_rows), 2,
+                              lambda timing: at_answer(1, 1), QUEUE_OFFSETS, QUEUE_NEEDED, row=0))
+
     # Sweep an error on the second GEMM's last row, which holds the queue, across the last row of the seventh
-    shape = lambda base: sweep.queue_shape(base, 2)
-    name = "retire queue, second of seven GEMMs failing"
-    timing = await hunt.calibrate(name, shape)
-    await hunt.window(f"{name}, error around the last row of the seventh", shape, timing, 1, at_store(6, 1), offsets, needed, row=1)
+    windows.append(Window(f"{queue_failing}, error around the last row of the seventh", queue_failing, 1, lambda timing: at_store(6, 1), offsets,
+                          needed, row=1))
+
+    # Run this part's windows, each on random bytes of its own, so that a window runs alike in every split
+    part, parts = sweep_part()
+    chosen = list(range(part, len(windows), parts))
+    log.info("part %d of %d: windows %s of %d", part, parts, chosen, len(windows))
+    timings = {}
+    for number in chosen:
+        window = windows[number]
+        shape, hold = shapes[window.shape]
+        if window.shape not in timings:
+            sweep.rng = np.random.default_rng([env.seed, len(windows) + list(shapes).index(window.shape)])
+            timings[window.shape] = await hunt.calibrate(window.shape, shape, hold=hold)
+        timing = timings[window.shape]
+        sweep.rng = np.random.default_rng([env.seed, number])
+        await hunt.window(window.name, shape, timing, window.failing, window.event(timing), window.offsets, window.needed, hold=hold, row=window.row,
+                          measure=window.measure)
+        log.info("%s: %.0f s so far", window.name, time.monotonic() - started)
     log.info("%d jobs in %.0f s, %d failed", hunt.jobs, time.monotonic() - started, len(hunt.failures))
     raise_failures(hunt.failures)

@@ -11,9 +11,10 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_DECERR, ERR_DMA_RD_SLVERR, ERR_FP_TRAP, STATUS_ABORTED, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.clocking import idle, next_active
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.sem_monitor import find_instance
-from tb.timing import clear_reports, find_all, forget_records, issued, prefill_body, raise_failures, retired
+from tb.timing import clear_reports, find_all, forget_records, issued, prefill_body, raise_failures, retired, sweep_part
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 8192
@@ -74,21 +75,25 @@ class VqProbe:
 
     async def _watch(self):
         vq = self.vq
+        clock = self.env.dut.clk
+        abort_signal, cmd_valid, cmd_ready, done_valid = vq.abort, vq.cmd_valid, vq.cmd_ready, vq.done_valid
+        wr_valid, wr_ready = vq.wr_valid, vq.wr_ready
+        watched = (abort_signal, cmd_valid, done_valid, wr_valid) + tuple(queue.eng_cmd_done_valid for queue in self.queues)
         last_abort = 0
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(self.env.dut.clk)
             cycle = self.env.cycle()
             events = self.events
 
             # Note the abort edge and anything the engine does while aborting
-            abort = int(vq.abort.value)
+            abort = int(abort_signal.value)
             if abort and not last_abort and events.abort is None:
                 events.abort = cycle
             last_abort = abort
 
             # Note takes and retirements by position up to the abort, since the next job reuses the positions
-            took = int(vq.cmd_valid.value) and int(vq.cmd_ready.value)
-            done = int(vq.done_valid.value)
+            took = int(cmd_valid.value) and int(cmd_ready.value)
+            done = int(done_valid.value)
             if abort and (took or done):
                 events.after_abort.append((cycle, "take" if took else "done"))
             if events.abort is not None:
@@ -106,9 +111,15 @@ class VqProbe:
                         events.dones.setdefault(index, cycle)
 
             # Count write handshakes on both ports up to the abort
-            handshakes = bin(int(vq.wr_valid.value) & int(vq.wr_ready.value)).count("1")
+            handshakes = bin(int(wr_valid.value) & int(wr_ready.value)).count("1")
             if events.abort is None:
                 events.writes.extend([cycle] * handshakes)
+
+            # Sleep through cycles in which the engine and the queues are idle
+            if not idle(watched):
+                await FallingEdge(clock)
+            else:
+                await next_active(clock, watched)
 
 
 def fp32(values):
@@ -236,10 +247,14 @@ async def abort_sweep_body(dut):
         counts[label] = len(probe.events.writes)
     log.info("the first VEC makes %d writes and the later one %d", counts["first"], counts["later"])
 
+    # Sweep this part's subjects
     failures = []
     offsets_seen = {}
     seed = 0x5EED0000
-    for name, make in subjects(env.training):
+    part, parts = sweep_part()
+    chosen = subjects(env.training)[part::parts]
+    log.info("part %d of %d: %s", part, parts, ", ".join(name for name, _ in chosen))
+    for name, make in chosen:
         dirty, clean = make(SPM_DIRTY), make(SPM_CLEAN)
 
         # Take the subject's result on the dirty source from the model, at the subject's position in the failing job
