@@ -10,6 +10,7 @@ from model import encode as enc
 from model.errors import ERR_DMA_RD_SLVERR, ERR_FETCH_DECERR, ERR_OPCODE, STATUS_OK
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
+from tb.clocking import idle, next_active
 from tb.env import STATUS_HALTED, Env, TestFailure, dma_load, dma_store, wait
 from test_top import check_abort_reported, record_addr, restart, unmapped_offsets
 from test_top_ext import garbage, legal_gemm
@@ -56,12 +57,12 @@ class ContentionMonitor:
         self.task = cocotb.start_soon(self.watch(dut.clk))
 
     async def watch(self, clock):
+        reset, waiting = self.sem.rst_n, self.sem.queue_sem_wait_valid
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(clock)
-            if not self.sem.rst_n.value.is_resolvable or not int(self.sem.rst_n.value):
-                continue
-            valid = self.sem.queue_sem_wait_valid.value
-            if not valid.is_resolvable or int(valid) == 0:
+            valid = waiting.value
+            if not reset.value.is_resolvable or not int(reset.value) or not valid.is_resolvable or int(valid) == 0:
+                await next_active(clock, (reset, waiting))
                 continue
             ids = int(self.sem.queue_sem_wait_id.value)
             counts = int(self.sem.queue_sem_wait_count.value)
@@ -76,6 +77,7 @@ class ContentionMonitor:
             for queues in met.values():
                 if len(queues) > 1:
                     self.cases[tuple(queues)] = self.cases.get(tuple(queues), 0) + 1
+            await FallingEdge(clock)
 
 
 def contention_job(env, model, rng, number, sem, queues, source, dest):
@@ -222,12 +224,17 @@ class AbortMonitor:
 
     async def watch(self):
         dut = self.dut
+        aborts = (dut.cmd_dma_abort, dut.cmd_vq_abort)
+        await FallingEdge(dut.clk)
         while True:
-            await FallingEdge(dut.clk)
             if dut.cmd_dma_abort.value.is_resolvable and int(dut.cmd_dma_abort.value) and self.outstanding.reads > 0:
                 self.dma_busy = True
             if dut.cmd_vq_abort.value.is_resolvable and int(dut.cmd_vq_abort.value) and not int(dut.vq_cmd_idle.value):
                 self.vq_busy = True
+            if idle(aborts):
+                await next_active(dut.clk, aborts)
+            else:
+                await FallingEdge(dut.clk)
 
 
 @cocotb.test()
@@ -280,11 +287,16 @@ class FlushMonitor:
         self.task = cocotb.start_soon(self.watch())
 
     async def watch(self):
+        clock, abort_signal = self.dut.clk, self.dut.cmd_array_abort
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(self.dut.clk)
-            abort = self.dut.cmd_array_abort.value
+            abort = abort_signal.value
             if abort.is_resolvable and int(abort) and self.rows.value.is_resolvable and int(self.rows.value):
                 self.hits += 1
+            if idle((abort_signal,)):
+                await next_active(clock, (abort_signal,))
+            else:
+                await FallingEdge(clock)
 
 
 @cocotb.test()
@@ -346,12 +358,22 @@ class WindowMonitor:
         self.task = cocotb.start_soon(self.watch(dut.clk))
 
     async def watch(self, clock):
+        slots = tuple(window.slot_valid_q for window in self.windows.values())
+        last = None
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(clock)
+            values = tuple(str(signal.value) for signal in slots)
             for port, window in self.windows.items():
                 valid = window.slot_valid_q.value
                 if valid.is_resolvable:
                     self.most[port] = max(self.most[port], bin(int(valid)).count("1"))
+
+            # Sleep once the slots hold still, since the most only moves when they change
+            if values == last:
+                await next_active(clock, slots)
+            else:
+                await FallingEdge(clock)
+            last = values
 
 
 @cocotb.test()

@@ -8,6 +8,7 @@ from model import encode as enc
 from model import formats as fm
 from model.errors import STATUS_OK
 from tb.axi_memory import MemoryConfig
+from tb.clocking import next_active
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from test_top import record_addr
 from test_top_cover import operand_loads
@@ -58,11 +59,15 @@ class TileMonitor:
         self.task = cocotb.start_soon(self.watch(dut.clk))
 
     async def watch(self, clock):
+        tiles = self.checker.tile_full
+        await FallingEdge(clock)
         while True:
-            await FallingEdge(clock)
-            full = self.checker.tile_full.value
+            full = tiles.value
             if full.is_resolvable and int(full) == 0b11:
                 self.both_full += 1
+                await FallingEdge(clock)
+            else:
+                await next_active(clock, (tiles,))
 
 
 def column_quants(specs, src_pitch):
