@@ -11,6 +11,8 @@ from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
 
+from .clocking import Cycles
+
 BEAT_BYTES = 64
 MAX_BEATS = 32
 PAGE_BYTES = 4096
@@ -157,10 +159,14 @@ class _ReadSide(AxiRamRead):
             now = owner.cycle()
             burst = self._next_burst(now)
             if burst is None:
-                # Wake on a new burst too, which can be ready before the ones waiting
+                # Wake on a new burst too, which can be ready before the ones waiting. In any
+                # order the pick among ready bursts depends on which wake comes first, so there
+                # the wait keeps ClockCycles, whose edge order the choice was made with.
                 soonest = min(item.ready for item in self.pending)
                 self.wake.clear()
-                await First(ClockCycles(self.clock, max(1, soonest - now)), self.wake.wait())
+                count = max(1, soonest - now)
+                timer = Cycles(self.clock, count, owner.period_ps) if owner.config.in_order else ClockCycles(self.clock, count)
+                await First(timer, self.wake.wait())
                 continue
             self.pending.remove(burst)
             for beat in range(burst.beats):
@@ -249,7 +255,7 @@ class _WriteSide(AxiRamWrite):
             if burst is None:
                 soonest = min(item.ready for item in self.responses)
                 self.wake.clear()
-                await First(ClockCycles(self.clock, max(1, soonest - now)), self.wake.wait())
+                await First(Cycles(self.clock, max(1, soonest - now), owner.period_ps), self.wake.wait())
                 continue
             self.responses.remove(burst)
             b = self.b_channel._transaction_obj()

@@ -1,7 +1,12 @@
 """Clock-edge waits and idle monitors"""
 
+import re
+
 import cocotb
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer, ValueChange, Waitable
+from cocotb.types import LogicArray
+
+UNRESOLVED = re.compile("[^01LH]")
 
 
 class Cycles(Waitable):
@@ -28,11 +33,22 @@ class Cycles(Waitable):
         return self
 
 
+def resolvable(value):
+    """The value's is_resolvable, found in its bit string for a vector.
+
+    LogicArray.is_resolvable builds one Logic per bit, which on wide buses
+    sampled every cycle cost more than the rest of a monitor.
+    """
+    if isinstance(value, LogicArray):
+        return UNRESOLVED.search(str(value)) is None
+    return value.is_resolvable
+
+
 def idle(signals):
     """True when every signal reads 0; an unknown bit counts as activity."""
     for signal in signals:
         value = signal.value
-        if not value.is_resolvable or int(value):
+        if not resolvable(value) or int(value):
             return False
     return True
 

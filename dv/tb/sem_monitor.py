@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 from model import encode as enc
 from model.npu import Context, _handler
 
-from .clocking import idle, next_active
+from .clocking import idle, next_active, resolvable
 
 WORD_BYTES = 32
 WORD_ADDR_W = 15
@@ -156,7 +156,7 @@ class SemMonitor:
                 continue
             job = self._current()
             take_value = take_signal.value
-            if not take_value.is_resolvable:
+            if not resolvable(take_value):
                 self.violations.append(f"cycle {self.env.cycle()}: scratchpad request valid or ready unknown ({take_value})")
                 await FallingEdge(clock)
                 continue

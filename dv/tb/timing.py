@@ -3,6 +3,7 @@
 import os
 import time
 
+from tb.clocking import resolvable
 from tb.env import ERR_VALID, IRQ_ALL, TestFailure, dma_load, random_bytes
 
 # Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
@@ -40,7 +41,7 @@ def find_all(root, name, depth=4):
 
 def known(signal):
     value = signal.value
-    return int(value) if value.is_resolvable else 0
+    return int(value) if resolvable(value) else 0
 
 
 def issued(queue):
