@@ -1,7 +1,9 @@
 """Error timing helpers"""
 
+import os
 import time
 
+from tb.clocking import resolvable
 from tb.env import ERR_VALID, IRQ_ALL, TestFailure, dma_load, random_bytes
 
 # Field offsets of dv_eng_done_t and dv_eng_cmd_t, least significant first
@@ -39,7 +41,7 @@ def find_all(root, name, depth=4):
 
 def known(signal):
     value = signal.value
-    return int(value) if value.is_resolvable else 0
+    return int(value) if resolvable(value) else 0
 
 
 def issued(queue):
@@ -125,6 +127,20 @@ async def clear_error_report(env, model, code):
         problems.append(f"ERR_CODE 0x{err:x}, expected code 0x{code:02x}")
     await clear_reports(env, model)
     return problems
+
+
+def sweep_part():
+    """(part, parts) from NPU_SWEEP_PART and NPU_SWEEP_PARTS, by default (0, 1).
+
+    A sweep split into parts runs every parts-th of its cases in each part,
+    starting from the part's own number, so that the parts run side by side
+    and every case runs in exactly one of them.
+    """
+    part = int(os.environ.get("NPU_SWEEP_PART", 0))
+    parts = int(os.environ.get("NPU_SWEEP_PARTS", 1))
+    if parts < 1 or not 0 <= part < parts:
+        raise TestFailure(f"sweep part {part} of {parts} does not exist")
+    return part, parts
 
 
 def missing_offsets(offsets, side):
