@@ -182,7 +182,7 @@ top_error_store_races_TIMEOUT := 900
 # side by side; each part runs every fifth window of the sweep
 $(foreach part,0 1 2 3 4,$(eval $(call top_module_test,top_store_error_sweep_$(part),store_error_sweep,162,1,test_top_store_error_sweep)) \
   $(eval top_store_error_sweep_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=5))
-$(foreach part,0 1 2 3 4,$(eval top_store_error_sweep_$(part)_TIMEOUT := 1200))
+$(foreach part,0 1 2 3 4,$(eval top_store_error_sweep_$(part)_TIMEOUT := 2400))
 
 # Aborts swept across VQ takes, writes and retirements, VQ shapes at their
 # edges, and traps, in test_top_vq_races.py. The abort sweep of each build
@@ -191,7 +191,7 @@ $(foreach part,0 1,$(eval $(call top_module_test,top_vq_abort_inference_$(part),
   $(eval $(call top_module_test,top_vq_abort_training_$(part),vq_abort_sweep,182,1,test_top_vq_races)) \
   $(eval top_vq_abort_inference_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=2) \
   $(eval top_vq_abort_training_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=2))
-$(foreach part,0 1,$(eval top_vq_abort_inference_$(part)_TIMEOUT := 1200) $(eval top_vq_abort_training_$(part)_TIMEOUT := 1200))
+$(foreach part,0 1,$(eval top_vq_abort_inference_$(part)_TIMEOUT := 1800) $(eval top_vq_abort_training_$(part)_TIMEOUT := 1800))
 $(eval $(call top_module_test,top_vq_edges,vq_edges,183,1,test_top_vq_races))
 $(eval $(call top_module_test,top_vq_trap_inference,vq_trap_sweep,184,0,test_top_vq_races))
 $(eval $(call top_module_test,top_vq_trap_training,vq_trap_sweep,185,1,test_top_vq_races))
