@@ -78,7 +78,8 @@ module dv_smx_fadd
 
   dv_fp_operand_t               a;
   dv_fp_operand_t               b;
-  logic                         swap;
+  logic                         a_behind;
+  logic                         b_behind;
   logic           [        7:0] a_ahead;
   logic           [        7:0] b_ahead;
   dv_fp_class_e                 class_f0;
@@ -87,13 +88,13 @@ module dv_smx_fadd
   logic           [  TAG_W-1:0] tag_f1;
   dv_fp_class_e                 class_f1;
   logic                         inf_sign_f1;
-  logic                         greater_sign_f1;
-  logic                         lesser_sign_f1;
+  logic                         a_sign_f1;
+  logic                         b_sign_f1;
   logic                         sub_f1;
   logic           [        7:0] exp_f1;
   logic           [FRAME_W-1:0] reach_f1;
-  logic           [FRAME_W-1:0] greater_f1;
-  logic           [FRAME_W-1:0] lesser_f1;
+  logic           [FRAME_W-1:0] a_frame_f1;
+  logic           [FRAME_W-1:0] b_frame_f1;
 
   logic           [  FRAME_W:0] total;
   logic           [  FRAME_W:0] forward;
@@ -122,10 +123,11 @@ module dv_smx_fadd
   assign a = unpack(fadd_a_f0);
   assign b = unpack(fadd_b_f0);
 
-  // Order the operands by exponent
+  // Compare the exponents
   assign a_ahead = a.exp - b.exp;
   assign b_ahead = b.exp - a.exp;
-  assign swap = (b.exp > a.exp);
+  assign a_behind = (b.exp > a.exp);
+  assign b_behind = (a.exp > b.exp);
 
   always_comb begin
     if (a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign))) begin
@@ -145,39 +147,41 @@ module dv_smx_fadd
     end
   end
 
-  // Align the operand with the lower exponent. The reach mask marks the frame bits that a left
-  // shift can move to the top before the exponent reaches 1.
+  // Align the operand with the lower exponent in its own place. The operands are not swapped,
+  // so that the compare runs beside the shifts rather than ahead of them. The reach mask marks
+  // the frame bits that a left shift can move to the top before the exponent reaches 1.
   always_ff @(posedge clk) begin
     if (enable) begin
-      tag_f1          <= fadd_tag_f0;
-      class_f1        <= class_f0;
-      inf_sign_f1     <= a.infinite ? a.sign : b.sign;
-      greater_sign_f1 <= swap ? b.sign : a.sign;
-      lesser_sign_f1  <= swap ? a.sign : b.sign;
-      sub_f1          <= a.sign ^ b.sign;
-      exp_f1          <= swap ? b.exp : a.exp;
-      reach_f1        <= ~({FRAME_W{1'b1}} >> (swap ? b.exp : a.exp));
-      greater_f1      <= swap ? b.frame : a.frame;
-      lesser_f1       <= swap ? align(a.frame, b_ahead) : align(b.frame, a_ahead);
+      tag_f1      <= fadd_tag_f0;
+      class_f1    <= class_f0;
+      inf_sign_f1 <= a.infinite ? a.sign : b.sign;
+      a_sign_f1   <= a.sign;
+      b_sign_f1   <= b.sign;
+      sub_f1      <= a.sign ^ b.sign;
+      exp_f1      <= a_behind ? b.exp : a.exp;
+      reach_f1    <= ~({FRAME_W{1'b1}} >> (a_behind ? b.exp : a.exp));
+      a_frame_f1  <= a_behind ? align(a.frame, b_ahead) : a.frame;
+      b_frame_f1  <= b_behind ? align(b.frame, a_ahead) : b.frame;
     end
   end
 
-  // Add or subtract. Only operands of equal exponent can leave a negative difference, and they
-  // were not shifted, so the reverse difference is exact.
-  assign total    = {1'b0, greater_f1} + {1'b0, lesser_f1};
-  assign forward  = {1'b0, greater_f1} - {1'b0, lesser_f1};
-  assign backward = {1'b0, lesser_f1} - {1'b0, greater_f1};
+  // Add or subtract. A negative difference means that b holds the higher exponent or that both
+  // exponents are equal, and in both cases b was not shifted, so the reverse difference is
+  // exact.
+  assign total    = {1'b0, a_frame_f1} + {1'b0, b_frame_f1};
+  assign forward  = {1'b0, a_frame_f1} - {1'b0, b_frame_f1};
+  assign backward = {1'b0, b_frame_f1} - {1'b0, a_frame_f1};
 
   always_comb begin
     if (!sub_f1) begin
       magnitude = total;
-      sign      = greater_sign_f1;
+      sign      = a_sign_f1;
     end else if (forward[FRAME_W]) begin
       magnitude = backward;
-      sign      = lesser_sign_f1;
+      sign      = b_sign_f1;
     end else begin
       magnitude = forward;
-      sign      = greater_sign_f1;
+      sign      = a_sign_f1;
     end
   end
 
@@ -198,7 +202,7 @@ module dv_smx_fadd
       tag_f2       <= tag_f1;
       class_f2     <= class_f1;
       inf_sign_f2  <= inf_sign_f1;
-      sign_f2      <= (magnitude == '0) ? (greater_sign_f1 && !sub_f1) : sign;
+      sign_f2      <= (magnitude == '0) ? (a_sign_f1 && !sub_f1) : sign;
       zero_f2      <= (magnitude == '0);
       exp_f2       <= exp_f1;
       left_f2      <= ((magnitude[FRAME_W-1:0] & reach_f1) == '0) ? SHIFT_W'(exp_f1 - 8'd1) : zeros;
