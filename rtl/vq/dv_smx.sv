@@ -196,9 +196,9 @@ module dv_smx
       .const_valid_k0(accept),
       .const_scale_k0(cmd_smx.scale),
       .const_tag_k0(1'b0),
-      .const_valid_k4(const_valid),
-      .const_c_k4(const_c),
-      .const_tag_k4(const_tag)
+      .const_valid_k5(const_valid),
+      .const_c_k5(const_c),
+      .const_tag_k5(const_tag)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,11 +297,11 @@ module dv_smx
       .path_norm_p0(desc_q.norm),
       .path_row_nan_p0(row_nan),
       .path_tag_p0(path_in_tag),
-      .path_valid_p14(path_out_valid),
-      .path_pass_p14(path_out_pass),
-      .path_tag_p14(path_out_bits),
-      .path_pair_p14(path_out_pair),
-      .path_result_p14(path_out_result)
+      .path_valid_p15(path_out_valid),
+      .path_pass_p15(path_out_pass),
+      .path_tag_p15(path_out_bits),
+      .path_pair_p15(path_out_pair),
+      .path_result_p15(path_out_result)
   );
 
   assign path_out_tag = dv_smx_ptag_t'(path_out_bits);

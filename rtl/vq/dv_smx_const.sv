@@ -11,9 +11,9 @@ module dv_smx_const
     input  logic                      const_valid_k0,
     input  logic          [     31:0] const_scale_k0,
     input  logic          [TAG_W-1:0] const_tag_k0,
-    output logic                      const_valid_k4,
-    output dv_smx_const_t             const_c_k4,
-    output logic          [TAG_W-1:0] const_tag_k4
+    output logic                      const_valid_k5,
+    output dv_smx_const_t             const_c_k5,
+    output logic          [TAG_W-1:0] const_tag_k5
 );
 
   localparam int unsigned SIG_W = 24;
@@ -48,22 +48,24 @@ module dv_smx_const
   logic        [PROD_W-1:0] rows_sum;
   logic        [PROD_W-1:0] rows_carry;
 
-  logic        [       3:0] valid_q;
-  logic        [ TAG_W-1:0] tag_q      [    4];
-  logic                     zero_q     [    3];
-  logic                     sign_q     [    3];
+  logic        [       4:0] valid_q;
+  logic        [ TAG_W-1:0] tag_q      [    5];
+  logic                     zero_q     [    4];
+  logic                     sign_q     [    4];
   logic        [       7:0] exp_k1;
   logic        [       7:0] exp_k2;
+  logic        [       7:0] exp_k3;
   logic        [PROD_W-1:0] sum_k1;
   logic        [PROD_W-1:0] carry_k1;
   logic        [PROD_W-1:0] prod_k2;
+  logic        [PROD_W-1:0] prod_k3;
+  logic        [       5:0] shift_k3;
 
-  logic        [       5:0] shift;
   logic        [PROD_W-1:0] frame;
-  logic        [   C_W-1:0] sig_k3;
-  logic                     guard_k3;
-  logic                     sticky_k3;
-  logic signed [       9:0] exp_k3;
+  logic        [   C_W-1:0] sig_k4;
+  logic                     guard_k4;
+  logic                     sticky_k4;
+  logic signed [       9:0] exp_k4;
 
   logic                     round_up;
   logic        [     C_W:0] rounded;
@@ -92,7 +94,7 @@ module dv_smx_const
     if (!rst_n) begin
       valid_q <= '0;
     end else if (enable) begin
-      valid_q <= {valid_q[2:0], const_valid_k0};
+      valid_q <= {valid_q[3:0], const_valid_k0};
     end
   end
 
@@ -104,10 +106,10 @@ module dv_smx_const
       exp_k1    <= (exp_field == '0) ? 8'd1 : exp_field;
       sum_k1    <= rows_sum;
       carry_k1  <= rows_carry;
-      for (int i = 1; i < 4; i++) begin
+      for (int i = 1; i < 5; i++) begin
         tag_q[i] <= tag_q[i-1];
       end
-      for (int i = 1; i < 3; i++) begin
+      for (int i = 1; i < 4; i++) begin
         zero_q[i] <= zero_q[i-1];
         sign_q[i] <= sign_q[i-1];
       end
@@ -122,33 +124,41 @@ module dv_smx_const
     end
   end
 
-  // Bring the top bit to 55. A subnormal scale leaves up to 24 leading zeros.
-  assign shift = lead_zeros(prod_k2);
-  assign frame = prod_k2 << shift;
+  // Count the leading zeros. A subnormal scale leaves up to 24.
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      prod_k3  <= prod_k2;
+      shift_k3 <= lead_zeros(prod_k2);
+      exp_k3   <= exp_k2;
+    end
+  end
+
+  // Bring the top bit to 55
+  assign frame = prod_k3 << shift_k3;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      sig_k3    <= frame[PROD_W-1-:C_W];
-      guard_k3  <= frame[GUARD];
-      sticky_k3 <= (frame[GUARD-1:0] != '0);
-      exp_k3    <= signed'({2'b00, exp_k2}) - signed'({4'b0000, shift}) - EXP_BIAS;
+      sig_k4    <= frame[PROD_W-1-:C_W];
+      guard_k4  <= frame[GUARD];
+      sticky_k4 <= (frame[GUARD-1:0] != '0);
+      exp_k4    <= signed'({2'b00, exp_k3}) - signed'({4'b0000, shift_k3}) - EXP_BIAS;
     end
   end
 
   // Round to 32 significant bits, ties to even
-  assign round_up = guard_k3 && (sticky_k3 || sig_k3[0]);
-  assign rounded  = {1'b0, sig_k3} + (C_W + 1)'(round_up);
+  assign round_up = guard_k4 && (sticky_k4 || sig_k4[0]);
+  assign rounded  = {1'b0, sig_k4} + (C_W + 1)'(round_up);
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      const_c_k4.zero <= zero_q[2];
-      const_c_k4.sign <= sign_q[2];
-      const_c_k4.sig  <= rounded[C_W] ? {1'b1, (C_W - 1)'(0)} : rounded[C_W-1:0];
-      const_c_k4.exp  <= rounded[C_W] ? exp_k3 + 10'sd1 : exp_k3;
+      const_c_k5.zero <= zero_q[3];
+      const_c_k5.sign <= sign_q[3];
+      const_c_k5.sig  <= rounded[C_W] ? {1'b1, (C_W - 1)'(0)} : rounded[C_W-1:0];
+      const_c_k5.exp  <= rounded[C_W] ? exp_k4 + 10'sd1 : exp_k4;
     end
   end
 
-  assign const_valid_k4 = valid_q[3];
-  assign const_tag_k4   = tag_q[3];
+  assign const_valid_k5 = valid_q[4];
+  assign const_tag_k5   = tag_q[4];
 
 endmodule

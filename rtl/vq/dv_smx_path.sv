@@ -18,11 +18,11 @@ module dv_smx_path
     input  logic                          path_norm_p0,
     input  logic                          path_row_nan_p0,
     input  logic          [    TAG_W-1:0] path_tag_p0,
-    output logic                          path_valid_p14,
-    output logic                          path_pass_p14,
-    output logic          [    TAG_W-1:0] path_tag_p14,
-    output dv_smx_pair_t                  path_pair_p14,
-    output logic          [         31:0] path_result_p14[SMX_LANES]
+    output logic                          path_valid_p15,
+    output logic                          path_pass_p15,
+    output logic          [    TAG_W-1:0] path_tag_p15,
+    output dv_smx_pair_t                  path_pair_p15,
+    output logic          [         31:0] path_result_p15[SMX_LANES]
 );
 
   localparam int unsigned LANES = SMX_LANES;
@@ -100,12 +100,12 @@ module dv_smx_path
   // Scores
   // Each lane carries its own valid and tag, which the checker compares with the path's
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ LANES-1:0] lane_valid_p3;
-  logic          [ LANES-1:0] lane_tag_p3;
-  logic          [ LANES-1:0] lane_valid_p10;
-  logic          [ LANES-1:0] lane_tag_p10;
+  logic          [ LANES-1:0] lane_valid_p4;
+  logic          [ LANES-1:0] lane_tag_p4;
+  logic          [ LANES-1:0] lane_valid_p11;
+  logic          [ LANES-1:0] lane_tag_p11;
   /* verilator lint_on UNUSEDSIGNAL */
-  dv_smx_score_t              score_p3         [            LANES];
+  dv_smx_score_t              score_p4         [            LANES];
 
   // Chunk maximum
   candidate_t                 ceiling          [            LANES];
@@ -113,37 +113,37 @@ module dv_smx_path
   candidate_t                 level2           [          LANES/4];
   candidate_t                 level3           [          LANES/8];
   candidate_t                 top;
-  candidate_t                 cand_p4          [          LANES/4];
+  candidate_t                 cand_p5          [          LANES/4];
   logic                       any_nan;
   logic                       any_pos_inf;
-  logic                       any_nan_p4;
-  logic                       any_pos_inf_p4;
-  dv_smx_score_t              score_p4         [            LANES];
-  dv_smx_max_t                chunk_q          [MAX_STAGE:DEPTH-1];
+  logic                       any_nan_p5;
+  logic                       any_pos_inf_p5;
   dv_smx_score_t              score_p5         [            LANES];
+  dv_smx_max_t                chunk_q          [MAX_STAGE:DEPTH-1];
+  dv_smx_score_t              score_p6         [            LANES];
   dv_smx_class_e              class_q          [MAX_STAGE:DEPTH-1] [LANES];
 
   // Powers
   logic signed   [   M_W-1:0] reference;
-  logic signed   [   N_W-1:0] n_p6             [            LANES];
-  logic signed   [   T_W-1:0] t_p6             [            LANES];
-  logic          [ LANES-1:0] zero_p6;
-  dv_smx_pow_t                pow_p10          [            LANES];
+  logic signed   [   N_W-1:0] n_p7             [            LANES];
+  logic signed   [   T_W-1:0] t_p7             [            LANES];
+  logic          [ LANES-1:0] zero_p7;
+  dv_smx_pow_t                pow_p11          [            LANES];
 
   // Chunk sum
   logic signed   [ EXP_W-1:0] term_shift       [            LANES];
   logic          [ SUM_W-1:0] terms            [            LANES];
   logic          [ SUM_W-1:0] terms_sum;
   logic          [ SUM_W-1:0] terms_carry;
-  logic          [ SUM_W-1:0] sum_p11;
-  logic          [ SUM_W-1:0] carry_p11;
-  logic          [ SUM_W-1:0] total_p12;
+  logic          [ SUM_W-1:0] sum_p12;
+  logic          [ SUM_W-1:0] carry_p12;
+  logic          [ SUM_W-1:0] total_p13;
   logic          [       2:0] total_shift;
   logic          [ SUM_W-1:0] total_frame;
-  logic          [ POW_W-1:0] total_mant_p13;
-  logic                       total_guard_p13;
-  logic                       total_sticky_p13;
-  logic          [       7:0] total_exp_p13;
+  logic          [ POW_W-1:0] total_mant_p14;
+  logic                       total_guard_p14;
+  logic                       total_sticky_p14;
+  logic          [       7:0] total_exp_p14;
   logic                       total_round;
   logic          [      30:0] total_packed;
   dv_smx_pair_t               pair;
@@ -152,23 +152,23 @@ module dv_smx_path
   logic          [PROD_W-1:0] prod_rows        [            LANES] [POW_W];
   logic          [PROD_W-1:0] prod_sum         [            LANES];
   logic          [PROD_W-1:0] prod_carry       [            LANES];
-  logic          [PROD_W-1:0] prod_sum_p11     [            LANES];
-  logic          [PROD_W-1:0] prod_carry_p11   [            LANES];
-  logic signed   [ EXP_W-1:0] exp_p11          [            LANES];
-  logic                       zero_p11         [            LANES];
-  logic          [PROD_W-1:0] prod_p12         [            LANES];
+  logic          [PROD_W-1:0] prod_sum_p12     [            LANES];
+  logic          [PROD_W-1:0] prod_carry_p12   [            LANES];
   logic signed   [ EXP_W-1:0] exp_p12          [            LANES];
-  logic signed   [ EXP_W-1:0] exp_top          [            LANES];
   logic                       zero_p12         [            LANES];
+  logic          [PROD_W-1:0] prod_p13         [            LANES];
+  logic signed   [ EXP_W-1:0] exp_p13          [            LANES];
+  logic signed   [ EXP_W-1:0] exp_top          [            LANES];
+  logic                       zero_p13         [            LANES];
   logic          [PROD_W-1:0] frame            [            LANES];
   logic          [      63:0] lost_mask        [            LANES];
   logic          [       5:0] right_shift      [            LANES];
   logic                       tiny             [            LANES];
-  logic          [ POW_W-1:0] mant_p13         [            LANES];
-  logic                       guard_p13        [            LANES];
-  logic                       sticky_p13       [            LANES];
-  logic          [       7:0] base_p13         [            LANES];
-  logic                       zero_p13         [            LANES];
+  logic          [ POW_W-1:0] mant_p14         [            LANES];
+  logic                       guard_p14        [            LANES];
+  logic                       sticky_p14       [            LANES];
+  logic          [       7:0] base_p14         [            LANES];
+  logic                       zero_p14         [            LANES];
   logic                       round_up         [            LANES];
   logic          [      30:0] packed_sum       [            LANES];
   logic          [      31:0] result           [            LANES];
@@ -222,9 +222,9 @@ module dv_smx_path
         .score_masked_s0(path_masked_p0[l]),
         .score_c_s0     (path_c_p0),
         .score_tag_s0   (1'b0),
-        .score_valid_s3 (lane_valid_p3[l]),
-        .score_y_s3     (score_p3[l]),
-        .score_tag_s3   (lane_tag_p3[l])
+        .score_valid_s4 (lane_valid_p4[l]),
+        .score_y_s4     (score_p4[l]),
+        .score_tag_s4   (lane_tag_p4[l])
     );
   end
 
@@ -232,9 +232,9 @@ module dv_smx_path
   // ceiling of the largest score and keeps the compares at 25 bits
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      ceiling[l].valid = (score_p3[l].cls == SMX_FINITE);
-      ceiling[l].value = signed'({score_p3[l].y[Y_W-1], score_p3[l].y[Y_W-1:FRAC]}) +
-          signed'({(M_W - 1)'(0), (score_p3[l].y[FRAC-1:0] != '0)});
+      ceiling[l].valid = (score_p4[l].cls == SMX_FINITE);
+      ceiling[l].value = signed'({score_p4[l].y[Y_W-1], score_p4[l].y[Y_W-1:FRAC]}) +
+          signed'({(M_W - 1)'(0), (score_p4[l].y[FRAC-1:0] != '0)});
     end
     for (int i = 0; i < LANES / 2; i++) begin
       level1[i] = larger(ceiling[2*i], ceiling[2*i+1]);
@@ -248,34 +248,34 @@ module dv_smx_path
     any_nan = 1'b0;
     any_pos_inf = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      any_nan = any_nan || (score_p3[l].cls == SMX_NAN);
-      any_pos_inf = any_pos_inf || (score_p3[l].cls == SMX_POS_INF);
+      any_nan = any_nan || (score_p4[l].cls == SMX_NAN);
+      any_pos_inf = any_pos_inf || (score_p4[l].cls == SMX_POS_INF);
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      cand_p4        <= level2;
-      score_p4       <= score_p3;
-      any_nan_p4     <= any_nan;
-      any_pos_inf_p4 <= any_pos_inf;
+      cand_p5        <= level2;
+      score_p5       <= score_p4;
+      any_nan_p5     <= any_nan;
+      any_pos_inf_p5 <= any_pos_inf;
     end
   end
 
   // Finish the maximum and classify the chunk
   always_comb begin
     for (int i = 0; i < LANES / 8; i++) begin
-      level3[i] = larger(cand_p4[2*i], cand_p4[2*i+1]);
+      level3[i] = larger(cand_p5[2*i], cand_p5[2*i+1]);
     end
     top = larger(level3[0], level3[1]);
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      score_p5 <= score_p4;
-      if (any_nan_p4) begin
+      score_p6 <= score_p5;
+      if (any_nan_p5) begin
         chunk_q[MAX_STAGE] <= '{cls: SMX_NAN, value: '0};
-      end else if (any_pos_inf_p4) begin
+      end else if (any_pos_inf_p5) begin
         chunk_q[MAX_STAGE] <= '{cls: SMX_POS_INF, value: '0};
       end else if (!top.valid) begin
         chunk_q[MAX_STAGE] <= '{cls: SMX_NEG_INF, value: '0};
@@ -283,7 +283,7 @@ module dv_smx_path
         chunk_q[MAX_STAGE] <= '{cls: SMX_FINITE, value: top.value};
       end
       for (int l = 0; l < LANES; l++) begin
-        class_q[MAX_STAGE][l] <= score_p4[l].cls;
+        class_q[MAX_STAGE][l] <= score_p5[l].cls;
       end
       for (int i = MAX_STAGE + 1; i < DEPTH; i++) begin
         chunk_q[i] <= chunk_q[i-1];
@@ -297,7 +297,7 @@ module dv_smx_path
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      n_p6[l] = signed'({{(N_W + FRAC - Y_W) {score_p5[l].y[Y_W-1]}}, score_p5[l].y[Y_W-1:FRAC]}) -
+      n_p7[l] = signed'({{(N_W + FRAC - Y_W) {score_p6[l].y[Y_W-1]}}, score_p6[l].y[Y_W-1:FRAC]}) -
           signed'({{(N_W - M_W) {reference[M_W-1]}}, reference});
     end
   end
@@ -305,8 +305,8 @@ module dv_smx_path
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int l = 0; l < LANES; l++) begin
-        t_p6[l]    <= {n_p6[l], score_p5[l].y[FRAC-1:0]};
-        zero_p6[l] <= (score_p5[l].cls != SMX_FINITE);
+        t_p7[l]    <= {n_p7[l], score_p6[l].y[FRAC-1:0]};
+        zero_p7[l] <= (score_p6[l].cls != SMX_FINITE);
       end
     end
   end
@@ -320,23 +320,23 @@ module dv_smx_path
         .rst_n        (rst_n),
         .enable       (enable),
         .pow2_valid_w0(valid_q[T_STAGE]),
-        .pow2_zero_w0 (zero_p6[l]),
-        .pow2_t_w0    (t_p6[l]),
+        .pow2_zero_w0 (zero_p7[l]),
+        .pow2_t_w0    (t_p7[l]),
         .pow2_tag_w0  (1'b0),
-        .pow2_valid_w4(lane_valid_p10[l]),
-        .pow2_pow_w4  (pow_p10[l]),
-        .pow2_tag_w4  (lane_tag_p10[l])
+        .pow2_valid_w4(lane_valid_p11[l]),
+        .pow2_pow_w4  (pow_p11[l]),
+        .pow2_tag_w4  (lane_tag_p11[l])
     );
   end
 
   // Statistics pass: sum the terms floor(P * 2^(n + 17)) exactly
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      term_shift[l] = -signed'({pow_p10[l].exp[POW_EXP_W-1], pow_p10[l].exp});
-      if (pow_p10[l].zero || (term_shift[l] > signed'(EXP_W'(TERM_SHIFT_MAX)))) begin
+      term_shift[l] = -signed'({pow_p11[l].exp[POW_EXP_W-1], pow_p11[l].exp});
+      if (pow_p11[l].zero || (term_shift[l] > signed'(EXP_W'(TERM_SHIFT_MAX)))) begin
         terms[l] = '0;
       end else begin
-        terms[l] = SUM_W'({pow_p10[l].sig, 17'd0} >> term_shift[l][5:0]);
+        terms[l] = SUM_W'({pow_p11[l].sig, 17'd0} >> term_shift[l][5:0]);
       end
     end
   end
@@ -352,21 +352,21 @@ module dv_smx_path
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      sum_p11   <= terms_sum;
-      carry_p11 <= terms_carry;
+      sum_p12   <= terms_sum;
+      carry_p12 <= terms_carry;
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      total_p12 <= sum_p11 + carry_p11;
+      total_p13 <= sum_p12 + carry_p12;
     end
   end
 
   // Normalize the sum. The largest score of a finite chunk gives a term of at least 2^39,
   // so the top bit lies between 39 and 44.
   always_comb begin
-    casez (total_p12[SUM_W-1:SUM_W-6])
+    casez (total_p13[SUM_W-1:SUM_W-6])
       6'b1?????: total_shift = 3'd0;
       6'b01????: total_shift = 3'd1;
       6'b001???: total_shift = 3'd2;
@@ -376,20 +376,20 @@ module dv_smx_path
     endcase
   end
 
-  assign total_frame = total_p12 << total_shift;
+  assign total_frame = total_p13 << total_shift;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      total_mant_p13   <= total_frame[SUM_W-1-:POW_W];
-      total_guard_p13  <= total_frame[SUM_W-1-POW_W];
-      total_sticky_p13 <= (total_frame[SUM_W-2-POW_W:0] != '0);
-      total_exp_p13    <= SUM_EXP_TOP - 8'(total_shift);
+      total_mant_p14   <= total_frame[SUM_W-1-:POW_W];
+      total_guard_p14  <= total_frame[SUM_W-1-POW_W];
+      total_sticky_p14 <= (total_frame[SUM_W-2-POW_W:0] != '0);
+      total_exp_p14    <= SUM_EXP_TOP - 8'(total_shift);
     end
   end
 
   // Round d to FP32, ties to even, and form the chunk pair
-  assign total_round  = total_guard_p13 && (total_sticky_p13 || total_mant_p13[0]);
-  assign total_packed = {total_exp_p13 - 8'd1, 23'd0} + {7'd0, total_mant_p13} + 31'(total_round);
+  assign total_round  = total_guard_p14 && (total_sticky_p14 || total_mant_p14[0]);
+  assign total_packed = {total_exp_p14 - 8'd1, 23'd0} + {7'd0, total_mant_p14} + 31'(total_round);
 
   always_comb begin
     pair.m = chunk_q[DEPTH-1];
@@ -404,7 +404,7 @@ module dv_smx_path
   for (genvar l = 0; l < LANES; l++) begin : g_prod
     always_comb begin
       for (int row = 0; row < POW_W; row++) begin
-        prod_rows[l][row] = pow_p10[l].sig[row] ? (PROD_W'(side_q[POW_STAGE].recip_sig) << row) : '0;
+        prod_rows[l][row] = pow_p11[l].sig[row] ? (PROD_W'(side_q[POW_STAGE].recip_sig) << row) : '0;
       end
     end
 
@@ -422,12 +422,12 @@ module dv_smx_path
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int l = 0; l < LANES; l++) begin
-        prod_sum_p11[l] <= prod_sum[l];
-        prod_carry_p11[l] <= prod_carry[l];
-        exp_p11[l]        <= signed'({pow_p10[l].exp[POW_EXP_W-1], pow_p10[l].exp}) +
+        prod_sum_p12[l] <= prod_sum[l];
+        prod_carry_p12[l] <= prod_carry[l];
+        exp_p12[l]        <= signed'({pow_p11[l].exp[POW_EXP_W-1], pow_p11[l].exp}) +
             signed'({side_q[POW_STAGE].recip_exp[9], side_q[POW_STAGE].recip_exp}) +
             signed'({FP32_BIAS[9], FP32_BIAS});
-        zero_p11[l] <= pow_p10[l].zero || side_q[POW_STAGE].recip_zero;
+        zero_p12[l] <= pow_p11[l].zero || side_q[POW_STAGE].recip_zero;
       end
     end
   end
@@ -435,9 +435,9 @@ module dv_smx_path
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int l = 0; l < LANES; l++) begin
-        prod_p12[l] <= prod_sum_p11[l] + prod_carry_p11[l];
-        exp_p12[l]  <= exp_p11[l];
-        zero_p12[l] <= zero_p11[l];
+        prod_p13[l] <= prod_sum_p12[l] + prod_carry_p12[l];
+        exp_p13[l]  <= exp_p12[l];
+        zero_p13[l] <= zero_p12[l];
       end
     end
   end
@@ -448,16 +448,16 @@ module dv_smx_path
   // largest FP32 value.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      exp_top[l] = exp_p12[l] + signed'({(EXP_W - 1)'(0), prod_p12[l][PROD_W-1]});
+      exp_top[l] = exp_p13[l] + signed'({(EXP_W - 1)'(0), prod_p13[l][PROD_W-1]});
       tiny[l] = (exp_top[l] <= 0);
-      right_shift[l] = (exp_p12[l] < SHIFT_OUT) ? 6'd63 : 6'(-exp_p12[l]);
+      right_shift[l] = (exp_p13[l] < SHIFT_OUT) ? 6'd63 : 6'(-exp_p13[l]);
       lost_mask[l] = ~(64'hFFFF_FFFF_FFFF_FFFF << right_shift[l]);
       if (tiny[l]) begin
-        frame[l] = prod_p12[l] >> right_shift[l];
-      end else if (prod_p12[l][PROD_W-1]) begin
-        frame[l] = prod_p12[l];
+        frame[l] = prod_p13[l] >> right_shift[l];
+      end else if (prod_p13[l][PROD_W-1]) begin
+        frame[l] = prod_p13[l];
       end else begin
-        frame[l] = {prod_p12[l][PROD_W-2:0], 1'b0};
+        frame[l] = {prod_p13[l][PROD_W-2:0], 1'b0};
       end
     end
   end
@@ -465,12 +465,12 @@ module dv_smx_path
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int l = 0; l < LANES; l++) begin
-        mant_p13[l] <= frame[l][PROD_W-1-:POW_W];
-        guard_p13[l] <= frame[l][PROD_W-1-POW_W];
-        sticky_p13[l] <= (frame[l][PROD_W-2-POW_W:0] != '0) ||
-            (tiny[l] && ((prod_p12[l] & lost_mask[l][PROD_W-1:0]) != '0));
-        base_p13[l] <= tiny[l] ? 8'd0 : 8'(exp_top[l] - 11'sd1);
-        zero_p13[l] <= zero_p12[l];
+        mant_p14[l] <= frame[l][PROD_W-1-:POW_W];
+        guard_p14[l] <= frame[l][PROD_W-1-POW_W];
+        sticky_p14[l] <= (frame[l][PROD_W-2-POW_W:0] != '0) ||
+            (tiny[l] && ((prod_p13[l] & lost_mask[l][PROD_W-1:0]) != '0));
+        base_p14[l] <= tiny[l] ? 8'd0 : 8'(exp_top[l] - 11'sd1);
+        zero_p14[l] <= zero_p13[l];
       end
     end
   end
@@ -478,8 +478,8 @@ module dv_smx_path
   // Round to FP32, ties to even, and pick the result
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      round_up[l]   = guard_p13[l] && (sticky_p13[l] || mant_p13[l][0]);
-      packed_sum[l] = {base_p13[l], 23'd0} + {7'd0, mant_p13[l]} + 31'(round_up[l]);
+      round_up[l]   = guard_p14[l] && (sticky_p14[l] || mant_p14[l][0]);
+      packed_sum[l] = {base_p14[l], 23'd0} + {7'd0, mant_p14[l]} + 31'(round_up[l]);
       if (side_q[DEPTH-1].row_nan || (side_q[DEPTH-1].row_max.cls == SMX_NAN) ||
           (side_q[DEPTH-1].row_max.cls == SMX_POS_INF)) begin
         result[l] = FP32_QNAN;
@@ -488,7 +488,7 @@ module dv_smx_path
         result[l] = '0;
       end else if (class_q[DEPTH-1][l] != SMX_FINITE) begin
         result[l] = FP32_QNAN;
-      end else if (zero_p13[l]) begin
+      end else if (zero_p14[l]) begin
         result[l] = {side_q[DEPTH-1].recip_sign, 31'd0};
       end else begin
         result[l] = {side_q[DEPTH-1].recip_sign, packed_sum[l]};
@@ -498,13 +498,13 @@ module dv_smx_path
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      path_pair_p14   <= pair;
-      path_result_p14 <= result;
+      path_pair_p15   <= pair;
+      path_result_p15 <= result;
     end
   end
 
-  assign path_valid_p14 = valid_q[DEPTH];
-  assign path_pass_p14  = side_q[DEPTH].pass;
-  assign path_tag_p14   = side_q[DEPTH].tag;
+  assign path_valid_p15 = valid_q[DEPTH];
+  assign path_pass_p15  = side_q[DEPTH].pass;
+  assign path_tag_p15   = side_q[DEPTH].tag;
 
 endmodule

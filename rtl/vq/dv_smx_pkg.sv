@@ -23,10 +23,10 @@ package dv_smx_pkg;
   localparam int signed POW_N_MIN = -512;
 
   // Latencies in enabled cycles
-  localparam int unsigned CONST_LAT = 4;
-  localparam int unsigned SCORE_LAT = 3;
+  localparam int unsigned CONST_LAT = 5;
+  localparam int unsigned SCORE_LAT = 4;
   localparam int unsigned POW2_LAT = 4;
-  localparam int unsigned PATH_LAT = 14;
+  localparam int unsigned PATH_LAT = 15;
 
   // Row path latencies in enabled cycles
   localparam int unsigned FADD_LAT = 3;

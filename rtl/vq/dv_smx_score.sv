@@ -13,9 +13,9 @@ module dv_smx_score
     input  logic                      score_masked_s0,
     input  dv_smx_const_t             score_c_s0,
     input  logic          [TAG_W-1:0] score_tag_s0,
-    output logic                      score_valid_s3,
-    output dv_smx_score_t             score_y_s3,
-    output logic          [TAG_W-1:0] score_tag_s3
+    output logic                      score_valid_s4,
+    output dv_smx_score_t             score_y_s4,
+    output logic          [TAG_W-1:0] score_tag_s4
 );
 
   localparam int unsigned SIG_W = 24;
@@ -40,10 +40,10 @@ module dv_smx_score
   logic          [ PROD_W-1:0] rows_sum;
   logic          [ PROD_W-1:0] rows_carry;
 
-  logic          [        2:0] valid_q;
-  logic          [  TAG_W-1:0] tag_q      [    3];
-  dv_smx_class_e               class_q    [    2];
-  logic                        sign_q     [    2];
+  logic          [        3:0] valid_q;
+  logic          [  TAG_W-1:0] tag_q      [    4];
+  dv_smx_class_e               class_q    [    3];
+  logic                        sign_q     [    3];
   logic                        sat_q      [    2];
   logic                        zero_q     [    2];
   logic          [SHIFT_W-1:0] shift_q    [    2];
@@ -57,7 +57,8 @@ module dv_smx_score
   logic          [ HALF_W-1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [ HALF_W-1:0] half;
-  logic                        half_sat;
+  logic          [ HALF_W-1:0] half_s3;
+  logic                        sat_s3;
   dv_smx_score_t               score;
 
   // Classify the score. A masked score is -Inf whatever it holds.
@@ -105,7 +106,7 @@ module dv_smx_score
     if (!rst_n) begin
       valid_q <= '0;
     end else if (enable) begin
-      valid_q <= {valid_q[1:0], score_valid_s0};
+      valid_q <= {valid_q[2:0], score_valid_s0};
     end
   end
 
@@ -119,11 +120,13 @@ module dv_smx_score
       shift_q[0] <= shift_wide[SHIFT_W-1:0];
       sum_s1     <= rows_sum;
       carry_s1   <= rows_carry;
-      for (int i = 1; i < 3; i++) begin
+      for (int i = 1; i < 4; i++) begin
         tag_q[i] <= tag_q[i-1];
       end
-      class_q[1] <= class_q[0];
-      sign_q[1]  <= sign_q[0];
+      for (int i = 1; i < 3; i++) begin
+        class_q[i] <= class_q[i-1];
+        sign_q[i]  <= sign_q[i-1];
+      end
       sat_q[1]   <= sat_q[0];
       zero_q[1]  <= zero_q[0];
       shift_q[1] <= shift_q[0];
@@ -137,19 +140,28 @@ module dv_smx_score
     end
   end
 
-  // Round half away from zero and apply the sign in one increment. With m the score doubled
-  // and floored, the magnitude is (m + 1) / 2 and its negative is (-m) / 2, both floored.
+  // Shift the doubled score into place. The increment is left to the next stage, because the
+  // shift and the increment together miss the clock.
   assign shifted = prod_s2 >> shift_q[1];
   assign half = zero_q[1] ? '0 : shifted[HALF_W-1:0];
-  assign half_sat = sat_q[1] || half[HALF_W-1] || (half[Y_W-1:0] == '1);
-  assign rounded = (half ^ {HALF_W{sign_q[1]}}) + HALF_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      half_s3 <= half;
+      sat_s3  <= sat_q[1] || half[HALF_W-1] || (half[Y_W-1:0] == '1);
+    end
+  end
+
+  // Round half away from zero and apply the sign in one increment. With m the score doubled
+  // and floored, the magnitude is (m + 1) / 2 and its negative is (-m) / 2, both floored.
+  assign rounded = (half_s3 ^ {HALF_W{sign_q[2]}}) + HALF_W'(1);
 
   always_comb begin
-    score.cls = class_q[1];
+    score.cls = class_q[2];
     score.y   = '0;
-    if (class_q[1] == SMX_FINITE) begin
-      if (half_sat) begin
-        score.y = sign_q[1] ? -signed'({1'b0, Y_MAX}) : signed'({1'b0, Y_MAX});
+    if (class_q[2] == SMX_FINITE) begin
+      if (sat_s3) begin
+        score.y = sign_q[2] ? -signed'({1'b0, Y_MAX}) : signed'({1'b0, Y_MAX});
       end else begin
         score.y = rounded[HALF_W-1:1];
       end
@@ -158,11 +170,11 @@ module dv_smx_score
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      score_y_s3 <= score;
+      score_y_s4 <= score;
     end
   end
 
-  assign score_valid_s3 = valid_q[2];
-  assign score_tag_s3   = tag_q[2];
+  assign score_valid_s4 = valid_q[3];
+  assign score_tag_s4   = tag_q[3];
 
 endmodule

@@ -67,9 +67,9 @@ module dv_smx_path_tb
       .const_valid_k0(const_valid_in),
       .const_scale_k0(const_scale_in),
       .const_tag_k0  (const_tag_in),
-      .const_valid_k4(const_valid_out),
-      .const_c_k4    (const_c),
-      .const_tag_k4  (const_tag_out)
+      .const_valid_k5(const_valid_out),
+      .const_c_k5    (const_c),
+      .const_tag_k5  (const_tag_out)
   );
 
   assign const_zero_out = const_c.zero;
@@ -93,11 +93,11 @@ module dv_smx_path_tb
       .path_norm_p0   (norm_in),
       .path_row_nan_p0(row_nan_in),
       .path_tag_p0    (tag_in),
-      .path_valid_p14 (valid_out),
-      .path_pass_p14  (pass_out),
-      .path_tag_p14   (tag_out),
-      .path_pair_p14  (pair),
-      .path_result_p14(result)
+      .path_valid_p15 (valid_out),
+      .path_pass_p15  (pass_out),
+      .path_tag_p15   (tag_out),
+      .path_pair_p15  (pair),
+      .path_result_p15(result)
   );
 
   assign pair_class_out = pair.m.cls;
