@@ -15,6 +15,7 @@ import numpy as np
 # The job sets reuse the cases of the top-level tests
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
+from checks import softmax as softmax_check
 from model import encode as enc
 from model import formats as fm
 from model.errors import (
@@ -41,9 +42,13 @@ from test_top_ext import (
     check_quant,
     clean_job,
     ConvCase,
+    dequantize,
+    element_grid,
+    fp32_table,
     garbage,
     mx_operand,
     operand,
+    read_bits,
     read_fp32,
     signallers,
     special_fp32,
@@ -571,6 +576,198 @@ def semaphore_case(bench, model, rng, number, count=12):
     return Case("semaphores", f"{count} increments of one semaphore from the DMA, array and VQ queues, one WAIT for all", body)
 
 
+class SoftmaxCase:
+    """Two key tiles of attention rows: a SOFTMAX with init to MXFP8, the next tile without init
+    and causal to FP32, and VECs that scale a value tile by alpha and by recip.
+
+    The first tile's statistics are stored before the second SOFTMAX continues from them, so
+    that alpha can be checked against both maxima.
+    """
+
+    FMT = fm.FMT_E4M3
+    SCALE = 0.125
+
+    def __init__(self, bench, model, rng, number, rows=20, first_cols=40, second_cols=33, value_cols=18):
+        stage = Stage(bench, model, rng, SOURCE + number * 0x100000, dest_base=DEST + number * 0x10000)
+        self.rows, self.first_cols, self.second_cols, self.value_cols = rows, first_cols, second_cols, value_cols
+
+        # Draw scores with row offsets, the second tile higher on every other row
+        offset = rng.standard_normal((rows, 1)) * 30.0
+        self.first = (rng.standard_normal((rows, first_cols)) * 8.0 + offset).astype(np.float32)
+        lift = np.where(np.arange(rows)[:, None] % 2 == 0, 25.0, -5.0)
+        self.second = (rng.standard_normal((rows, second_cols)) * 8.0 + offset + lift).astype(np.float32)
+        self.values = (rng.standard_normal((rows, value_cols)) * 4.0).astype(np.float32)
+
+        # Mask the second tile causally: rows 0 to 2 see none of it, row r sees columns up to r - 3
+        self.k0 = first_cols
+        self.q0 = first_cols - 3
+        column = np.arange(second_cols)[None, :]
+        self.masked = self.k0 + column > self.q0 + np.arange(rows)[:, None]
+
+        # Place the scores, the values and every destination, the destinations filled with garbage
+        first_pitch, self.second_pitch, self.value_pitch = words(4 * first_cols), words(4 * second_cols) + 32, words(4 * value_cols)
+        first_addr = stage.put(fp32_table(rng, rows, first_cols, first_pitch, self.first))
+        second_addr = stage.put(fp32_table(rng, rows, second_cols, self.second_pitch, self.second))
+        value_addr = stage.put(fp32_table(rng, rows, value_cols, self.value_pitch, self.values))
+        self.blocks = -(-first_cols // fm.MX_BLOCK)
+        self.element_pitch = words(self.blocks * block_bytes(self.FMT))
+        element_bytes = rows * self.element_pitch
+        mx_addr = stage.put(garbage(rng, element_bytes + words(rows * self.blocks)))
+        scale_addr = mx_addr + element_bytes
+        power_bytes = (rows - 1) * self.second_pitch + 4 * second_cols
+        power_addr = stage.put(garbage(rng, power_bytes))
+        self.vector = enc.stats_vector_bytes(rows)
+        stats_addr = stage.put(garbage(rng, 4 * self.vector))
+        value_bytes = (rows - 1) * self.value_pitch + 4 * value_cols
+        alpha_addr = stage.put(garbage(rng, value_bytes))
+        recip_addr = stage.put(garbage(rng, value_bytes))
+
+        # Build the job: loads, first SOFTMAX, store of its statistics, second SOFTMAX, the two VECs, stores
+        first = enc.softmax_descriptor(rows, first_cols, first_addr, mx_addr, stats_addr, scale=self.SCALE, fmt=self.FMT,
+                                       init=1, norm=1, flag_mode=enc.FLAGS_STICKY, src_pitch=first_pitch,
+                                       dst_pitch=self.element_pitch, scale_addr=scale_addr, scale_pitch=self.blocks,
+                                       **enc.signal_fields(2))
+        second = enc.softmax_descriptor(rows, second_cols, second_addr, power_addr, stats_addr, scale=self.SCALE, init=0, norm=0,
+                                        causal=1, q0=self.q0, k0=self.k0, flag_mode=enc.FLAGS_STICKY,
+                                        src_pitch=self.second_pitch, dst_pitch=self.second_pitch, **enc.signal_fields(4))
+        vecs = [
+            enc.rowscale_descriptor(rowscale, rows, value_cols, value_addr, dst, stats_addr, ops=0, flag_mode=enc.FLAGS_STICKY,
+                                    src_pitch=self.value_pitch, dst_pitch=self.value_pitch, **enc.signal_fields(4))
+            for rowscale, dst in ((enc.ROWSCALE_ALPHA, alpha_addr), (enc.ROWSCALE_RECIP, recip_addr))
+        ]
+        first_stats, self.first_stats_at = stage.store(stats_addr, 4 * self.vector, sem=3)
+        body = stage.loads + [stage.wait_loads(enc.QUEUE_VQ), first, wait(enc.QUEUE_DMA, 2, 1), first_stats,
+                              wait(enc.QUEUE_VQ, 3, 1), second] + vecs + [wait(enc.QUEUE_DMA, 4, 3)]
+        stores = {}
+        for name, addr, size in (("mx", mx_addr, element_bytes + rows * self.blocks), ("power", power_addr, power_bytes),
+                                 ("stats", stats_addr, 4 * self.vector), ("alpha", alpha_addr, value_bytes),
+                                 ("recip", recip_addr, value_bytes)):
+            store, stores[name] = stage.store(addr, size)
+            body.append(store)
+        self.stores = stores
+        self.element_bytes = element_bytes
+        self.body = body
+
+    def label(self):
+        return (f"SOFTMAX {self.rows}x{self.first_cols} init norm to {fm.FORMAT_NAMES[self.FMT]}, statistics stored, "
+                f"SOFTMAX {self.rows}x{self.second_cols} causal without init to FP32, VEC rowscale alpha and recip "
+                f"{self.rows}x{self.value_cols}")
+
+    def stats(self, dump, at):
+        """M, d, alpha and recip of every row, float64."""
+        return [read_fp32(dump, at + k * self.vector, 1, self.rows, self.vector)[0].astype(np.float64) for k in range(4)]
+
+    def check(self, dump):
+        rows = self.rows
+        y_first = self.first.astype(np.float64) * np.float64(np.float32(self.SCALE)) / np.log(2.0)
+        y_second = np.where(self.masked, -np.inf, self.second.astype(np.float64) * np.float64(np.float32(self.SCALE)) / np.log(2.0))
+        checked = self.check_mx(dump)
+
+        # Check the first statistics: M the ceiling of the row maximum, d the sum below it
+        m1, d1, alpha1, recip1 = self.stats(dump, self.first_stats_at)
+        check_maximum("first tile", m1, y_first.max(axis=1))
+        check_sum("first tile", m1, d1, y_first)
+        if not np.all(alpha1 == 0.0):
+            raise TestFailure("alpha of a first SOFTMAX with init is not 0 on every row")
+        check_recip("first tile", d1, recip1)
+
+        # Check the statistics of both tiles, and alpha against the two maxima
+        m2, d2, alpha2, recip2 = self.stats(dump, self.stores["stats"])
+        both = np.concatenate([y_first, y_second], axis=1)
+        check_maximum("both tiles", m2, both.max(axis=1))
+        check_sum("both tiles", m2, d2, both)
+        want_alpha = np.exp2(m1 - m2)
+        if not np.array_equal(alpha2, want_alpha):
+            raise TestFailure(f"alpha differs from 2^(M_old - M) on rows {np.nonzero(alpha2 != want_alpha)[0].tolist()}")
+        check_recip("both tiles", d2, recip2)
+        lifted = int(np.sum(m2 > m1))
+        if lifted == 0 or lifted == rows:
+            raise TestFailure(f"the second tile raised the maximum of {lifted} of {rows} rows, so alpha is not exercised")
+
+        # Check the unnormalized powers of the second tile against float64
+        powers = read_fp32(dump, self.stores["power"], rows, self.second_cols, self.second_pitch).astype(np.float64)
+        if np.any(powers[self.masked] != 0.0) or np.any(np.signbit(powers[self.masked])):
+            raise TestFailure("a masked score of the second tile does not give +0")
+        errors = softmax_check.compare(powers[~self.masked], np.exp2(y_second - m2[:, None])[~self.masked],
+                                       softmax_check.POWER_LIMIT)
+        if errors.failures:
+            raise TestFailure(f"powers of the second tile outside 2^-20 of float64: {errors}")
+        checked += errors.checked
+
+        # Check the row-scaled values as FP32 products of the statistics that were stored
+        for name, factor in (("alpha", alpha2), ("recip", recip2)):
+            seen = read_bits(dump, self.stores[name], rows, self.value_cols, self.value_pitch)
+            want = (self.values * factor.astype(np.float32)[:, None]).view(np.uint32)
+            if not np.array_equal(seen, want):
+                raise TestFailure(f"VEC rowscale {name} differs from the FP32 product in {int(np.sum(seen != want))} elements")
+            checked += seen.size
+        return (f"{checked} outputs checked: MXFP8 softmax within 2^-16 before rounding, powers within 2^-20, "
+                f"alpha exact on {rows} rows ({lifted} raised), row scales bit-exact")
+
+    def check_mx(self, dump):
+        """The MXFP8 elements are a rounding of the float64 softmax, moved by at most the output limit."""
+        rows, blocks, fmt = self.rows, self.blocks, self.FMT
+        want = np.zeros((rows, blocks * fm.MX_BLOCK))
+        want[:, : self.first_cols] = softmax_check.reference(self.first, self.SCALE)
+        base = self.stores["mx"]
+        grid = element_grid(fmt)
+        limit = softmax_check.OUTPUT_LIMIT
+        for row in range(rows):
+            data = dump.mem.read(base + row * self.element_pitch, blocks * block_bytes(fmt))
+            codes = fm.unpack_elements(fmt, data, blocks * fm.MX_BLOCK)
+            scales = np.frombuffer(dump.mem.read(base + self.element_bytes + row * blocks, blocks), dtype=np.uint8)
+            for block in range(blocks):
+                exact = want[row, block * fm.MX_BLOCK : (block + 1) * fm.MX_BLOCK]
+                scale = int(scales[block]) - 127
+                top = exact.max()
+                allowed = {int(np.floor(np.log2(top * (1 + sign * limit)))) - ELEMENT_EMAX_E4M3 for sign in (-1, 1)}
+                if scale not in allowed:
+                    raise TestFailure(f"row {row} block {block}: scale 2^{scale}, the float64 softmax allows {sorted(allowed)}")
+                scaled = np.ldexp(exact, -scale)
+                low = grid[np.clip(np.searchsorted(grid, scaled * (1 - limit), side="right") - 1, 0, grid.size - 1)]
+                high = grid[np.clip(np.searchsorted(grid, scaled * (1 + limit), side="left"), 0, grid.size - 1)]
+                got = dequantize(fmt, codes[block * fm.MX_BLOCK : (block + 1) * fm.MX_BLOCK])
+                bad = np.nonzero(~((got >= low) & (got <= high)))[0]
+                if bad.size:
+                    column = block * fm.MX_BLOCK + int(bad[0])
+                    raise TestFailure(f"row {row} column {column}: element {got[bad[0]]} at scale 2^{scale} is not a rounding of "
+                                      f"{exact[bad[0]]:.6e}")
+        return rows * self.first_cols
+
+
+# Largest normal exponent of E4M3
+ELEMENT_EMAX_E4M3 = 8
+
+
+def check_maximum(label, m, top):
+    """M is an integer, the ceiling of the row maximum in the log2 domain."""
+    if not np.all(m == np.round(m)):
+        raise TestFailure(f"{label}: a stored M is not an integer")
+    slack = 2.0**-20
+    bad = np.nonzero(~((m - 1 - slack < top) & (top <= m + slack)))[0]
+    if bad.size:
+        raise TestFailure(f"{label}: M {m[bad[0]]} on row {bad[0]} is not the ceiling of the row maximum {top[bad[0]]:.6f}")
+
+
+def check_sum(label, m, d, y):
+    """d * 2^M is the float64 sum of the row's powers, within the output limit."""
+    want = np.exp2(y - m[:, None]).sum(axis=1)
+    errors = softmax_check.compare(d, want, softmax_check.OUTPUT_LIMIT)
+    if errors.failures:
+        raise TestFailure(f"{label}: d outside 2^-16 of the float64 row sum: {errors}")
+
+
+def check_recip(label, d, recip):
+    errors = softmax_check.compare(recip, 1.0 / d, 2.0**-23)
+    if errors.failures:
+        raise TestFailure(f"{label}: recip is not 1 / d within one FP32 step: {errors}")
+
+
+def softmax_case(bench, model, rng, number):
+    case = SoftmaxCase(bench, model, rng, number)
+    return Case("softmax_attention", case.label(), case.body, check=case.check)
+
+
 def error_cases(bench, model, rng):
     """An illegal descriptor and a DMA read that meets SLVERR, each followed by a clean job."""
     cases = []
@@ -658,7 +855,7 @@ def flow_set(bench, model, rng, base=0):
                   "semaphores across the three queues", chain.body, check=chain.check)]
     cases += [vec_case(bench, model, rng, base + 2), quant_case(bench, model, rng, base + 3), dma_case(bench, model, rng, base + 4),
               semaphore_case(bench, model, rng, base + 5)]
-    return cases + error_cases(bench, model, rng)
+    return cases + error_cases(bench, model, rng) + [softmax_case(bench, model, rng, 20)]
 
 
 def all_set(bench, model, rng):
