@@ -517,7 +517,8 @@ module dv_npu_top
 
   // Vector unit and quantizer
   dv_vq #(
-      .TRAINING(TRAINING)
+      .TRAINING (TRAINING),
+      .SPM_BANKS(BANKS)
   ) u_vq (
       .clk(clk),
       .rst_n(rst_sync_n),

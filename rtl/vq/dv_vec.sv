@@ -4,33 +4,40 @@ module dv_vec
   import dv_pkg::*;
   import dv_vq_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    advance,
-    input  logic                    flush,
-    input  logic                    vec_param_s0,
-    input  logic                    vec_valid_s0,
-    input  logic        [     31:0] vec_a_s0       [LANES],
-    input  logic        [     31:0] vec_b_s0       [LANES],
-    input  logic        [LANES-1:0] vec_lanes_s0,
-    input  dv_vq_vtag_t             vec_tag_s0,
-    output dv_vq_out_t              vec_out,
-    output logic                    vec_empty,
-    output logic                    vec_quant_clear
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            advance,
+    input  logic                            flush,
+    input  logic                            vec_param_s0,
+    input  logic                            vec_valid_s0,
+    input  logic        [             31:0] vec_a_s0             [   LANES],
+    input  logic        [             31:0] vec_b_s0             [   LANES],
+    input  logic        [        LANES-1:0] vec_lanes_s0,
+    input  dv_vq_vtag_t                     vec_tag_s0,
+    input  logic        [     RD_PORTS-1:0] vec_factor_fill_valid,
+    input  logic        [FACTOR_SLOT_W-1:0] vec_factor_fill_slot [RD_PORTS],
+    input  logic        [   SPM_WORD_W-1:0] vec_factor_fill_word [RD_PORTS],
+    output logic                            vec_factor_ready,
+    output logic                            vec_factor_free,
+    output dv_vq_out_t                      vec_out,
+    output logic                            vec_empty,
+    output logic                            vec_quant_clear
 );
 
   localparam int unsigned FRONT = ROWSCALE_DEPTH;
   localparam int unsigned DEPTH = VEC_DEPTH + ROWSCALE_DEPTH;
   localparam int unsigned EARLY = DEPTH - QUANT_OUT_MIN;
-  localparam int unsigned FACTORS = 32;
-  localparam int unsigned WORD_FACTORS = 8;
 
   // Scale and bias of the current stripe
-  logic        [              31:0] stripe_scale_q[  LANES];
-  logic        [              31:0] stripe_bias_q [  LANES];
+  logic        [              31:0] stripe_scale_q [       LANES];
+  logic        [              31:0] stripe_bias_q  [       LANES];
 
-  // Row factors of up to 32 rows
-  logic        [              31:0] factor_q      [FACTORS];
+  // Row factor words, one per slot
+  logic        [    SPM_WORD_W-1:0] factor_q       [FACTOR_SLOTS];
+  logic        [  FACTOR_SLOTS-1:0] factor_valid_q;
+  logic        [  FACTOR_SLOTS-1:0] factor_fill;
+  logic        [  FACTOR_SLOTS-1:0] factor_clear;
+  logic        [    SPM_WORD_W-1:0] factor_word_s0;
   logic        [              31:0] factor_s0;
 
   // Entry: a row with the row scale enters at stage 0, any other row at stage FRONT unless
@@ -40,28 +47,28 @@ module dv_vec
   logic                             enter_short;
 
   // Row entering the row scale
-  logic        [              31:0] x_v0          [  LANES];
+  logic        [              31:0] x_v0           [       LANES];
   logic        [              31:0] factor_v0;
 
   // Operands of the later stages, carried past the row scale
-  logic        [              31:0] front_res_q   [  FRONT] [LANES];
-  logic        [              31:0] front_scale_q [  FRONT] [LANES];
-  logic        [              31:0] front_bias_q  [  FRONT] [LANES];
+  logic        [              31:0] front_res_q    [       FRONT] [LANES];
+  logic        [              31:0] front_scale_q  [       FRONT] [LANES];
+  logic        [              31:0] front_bias_q   [       FRONT] [LANES];
 
   // Row after the row scale
   logic                             short_v4;
-  logic        [              31:0] x_v4          [  LANES];
-  logic        [              31:0] res_v4        [  LANES];
-  logic        [              31:0] scale_v4      [  LANES];
-  logic        [              31:0] bias_v4       [  LANES];
+  logic        [              31:0] x_v4           [       LANES];
+  logic        [              31:0] res_v4         [       LANES];
+  logic        [              31:0] scale_v4       [       LANES];
+  logic        [              31:0] bias_v4        [       LANES];
 
   // Tags along the lanes
   logic        [         DEPTH-1:0] valid_q;
-  dv_vq_vtag_t                      tag_q         [  DEPTH];
-  logic        [         LANES-1:0] lanes_q       [  DEPTH];
+  dv_vq_vtag_t                      tag_q          [       DEPTH];
+  logic        [         LANES-1:0] lanes_q        [       DEPTH];
 
-  logic        [              31:0] y_v28         [  LANES];
-  dv_flags_t                        flags_v28     [  LANES];
+  logic        [              31:0] y_v28          [       LANES];
+  dv_flags_t                        flags_v28      [       LANES];
   dv_flags_t                        flags_any;
   // The operation enables are used inside the lanes, not at the output
   /* verilator lint_off UNUSEDSIGNAL */
@@ -75,28 +82,64 @@ module dv_vec
 
   // Load the stripe parameters
   always_ff @(posedge clk) begin
-    if (vec_param_s0 && !vec_tag_s0.factor_block) begin
+    if (vec_param_s0) begin
       stripe_scale_q <= vec_a_s0;
       stripe_bias_q  <= vec_b_s0;
     end
   end
 
-  // Load the row factors, four words from a factor group or one word from a row group
-  always_ff @(posedge clk) begin
-    if (vec_param_s0 && vec_tag_s0.factor_block) begin
-      for (int l = 0; l < LANES; l++) begin
-        factor_q[l]       <= vec_a_s0[l];
-        factor_q[LANES+l] <= vec_b_s0[l];
-      end
-    end else if (advance && vec_valid_s0 && vec_tag_s0.factor_word) begin
-      for (int f = 0; f < WORD_FACTORS; f++) begin
-        factor_q[{vec_tag_s0.factor_row[4:3], 3'(f)}] <= vec_b_s0[f];
+  // Fill factor slots from the read ports, each slot from at most one port
+  always_comb begin
+    factor_fill = '0;
+    for (int s = 0; s < FACTOR_SLOTS; s++) begin
+      for (int p = 0; p < RD_PORTS; p++) begin
+        if (vec_factor_fill_valid[p] && (vec_factor_fill_slot[p] == FACTOR_SLOT_W'(s))) begin
+          factor_fill[s] = 1'b1;
+        end
       end
     end
   end
 
-  // The first row of a factor word takes its factor straight from the word
-  assign factor_s0 = vec_tag_s0.factor_word ? vec_b_s0[0] : factor_q[vec_tag_s0.factor_row];
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (vec_factor_fill_valid[p]) begin
+        factor_q[vec_factor_fill_slot[p]] <= vec_factor_fill_word[p];
+      end
+    end
+  end
+
+  // Free a slot when the last row of its window enters
+  assign vec_factor_free = advance && vec_valid_s0 && vec_tag_s0.rowscale && vec_tag_s0.factor_last;
+
+  always_comb begin
+    for (int s = 0; s < FACTOR_SLOTS; s++) begin
+      factor_clear[s] = vec_factor_free && (vec_tag_s0.factor_slot == FACTOR_SLOT_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_valid_q <= '0;
+    end else if (flush) begin
+      factor_valid_q <= '0;
+    end else begin
+      factor_valid_q <= (factor_valid_q | factor_fill) & ~factor_clear;
+    end
+  end
+
+  // A row can take its factor word in the cycle it arrives
+  always_comb begin
+    factor_word_s0 = factor_q[vec_tag_s0.factor_slot];
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (vec_factor_fill_valid[p] && (vec_factor_fill_slot[p] == vec_tag_s0.factor_slot)) begin
+        factor_word_s0 = vec_factor_fill_word[p];
+      end
+    end
+  end
+
+  assign factor_s0 = factor_word_s0[32*vec_tag_s0.factor_lane+:32];
+  assign vec_factor_ready = !vec_tag_s0.rowscale || factor_valid_q[vec_tag_s0.factor_slot] ||
+      factor_fill[vec_tag_s0.factor_slot];
 
   assign long_s0 = vec_tag_s0.rowscale || (valid_q[FRONT-1:0] != '0);
   assign enter_long = advance && vec_valid_s0 && long_s0;

@@ -4,7 +4,8 @@ module dv_vq
   import dv_pkg::*;
   import dv_vq_pkg::*;
 #(
-    parameter bit TRAINING = 1'b0
+    parameter bit          TRAINING  = 1'b0,
+    parameter int unsigned SPM_BANKS = dv_pkg::BANKS
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -31,97 +32,128 @@ module dv_vq
   localparam int unsigned RET_CNT_W = $clog2(RET_DEPTH + 1);
   localparam int unsigned GROUP_W = $bits(dv_vq_group_t);
   localparam int unsigned GROUP_CNT_W = $clog2(GROUP_DEPTH + 1);
+  localparam int unsigned RTAG_W = $bits(dv_vq_rtag_t);
+  localparam int unsigned BANK_W = $clog2(SPM_BANKS);
 
   // Each view of the raw descriptor uses only its own fields
   /* verilator lint_off UNUSEDSIGNAL */
-  dv_desc_quant_t                   cmd_quant;
-  dv_desc_vec_t                     cmd_vec;
+  dv_desc_quant_t                      cmd_quant;
+  dv_desc_vec_t                        cmd_vec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             cmd_accept;
-  dv_flag_mode_e                    cmd_flag_mode;
-  logic           [      SEQ_W-1:0] alloc_seq;
-  logic                             slot_free;
-  logic                             seq_busy;
-  logic                             seq_cmd_ready;
-  logic                             cmd_is_smx;
-  logic                             vq_clear;
+  logic                                cmd_accept;
+  dv_flag_mode_e                       cmd_flag_mode;
+  logic           [         SEQ_W-1:0] alloc_seq;
+  logic                                slot_free;
+  logic                                seq_busy;
+  logic                                seq_cmd_ready;
+  logic                                cmd_is_smx;
+  logic                                vq_clear;
 
   // Read groups
-  logic                             seq_group_valid;
-  dv_vq_group_t                     seq_group;
-  logic           [SPM_WADDR_W-1:0] seq_group_addr   [RD_PORTS];
-  logic                             group_valid;
-  logic                             group_ready;
-  dv_vq_group_t                     group;
-  logic           [SPM_WADDR_W-1:0] group_addr       [RD_PORTS];
-  logic                             group_issue;
-  logic                             group_fifo_ready;
-  logic                             head_valid;
-  logic           [    GROUP_W-1:0] head_bits;
-  dv_vq_group_t                     head;
-  logic                             head_pop;
-  logic           [GROUP_CNT_W-1:0] group_count;
-  logic                             vq_pop;
+  logic                                seq_group_valid;
+  dv_vq_group_t                        seq_group;
+  logic           [   SPM_WADDR_W-1:0] seq_group_addr   [RD_PORTS];
+  logic                                group_valid;
+  logic                                group_ready;
+  dv_vq_group_t                        group;
+  logic           [   SPM_WADDR_W-1:0] group_addr       [RD_PORTS];
+  logic                                group_issue;
+  logic                                group_fifo_ready;
+  logic                                head_valid;
+  logic           [       GROUP_W-1:0] head_bits;
+  dv_vq_group_t                        head;
+  logic                                head_pop;
+  logic           [   GROUP_CNT_W-1:0] group_count;
+  logic                                vq_pop;
+  logic           [      RD_PORTS-1:0] seq_group_claim;
+
+  // Row factor reads
+  logic           [FACTOR_ISSUE_W-1:0] factor_count;
+  logic           [   SPM_WADDR_W-1:0] factor_addr;
+  logic           [ FACTOR_SLOT_W-1:0] factor_slot;
+  logic                                factor_urgent;
+  logic           [FACTOR_ISSUE_W-1:0] factor_taken;
+  logic           [      RD_PORTS-1:0] factor_open;
+  logic           [   SPM_WADDR_W-1:0] factor_word_addr [RD_PORTS];
+  logic           [      RD_PORTS-1:0] factor_clash;
+  logic           [     SPM_BANKS-1:0] bank_busy;
+  logic           [               1:0] rd_sent_valid_q  [RD_PORTS];
+  logic           [        BANK_W-1:0] rd_sent_bank_q   [RD_PORTS] [2];
+  logic           [      WR_PORTS-1:0] wr_sent_valid_q;
+  logic           [        BANK_W-1:0] wr_sent_bank_q   [WR_PORTS];
+  logic           [      RD_PORTS-1:0] factor_load;
+  logic           [   SPM_WADDR_W-1:0] factor_load_addr [RD_PORTS];
+  logic           [ FACTOR_SLOT_W-1:0] factor_load_slot [RD_PORTS];
+  logic                                factor_stop;
+  logic           [      RD_PORTS-1:0] factor_fill;
+  logic           [ FACTOR_SLOT_W-1:0] factor_fill_slot [RD_PORTS];
+  logic                                factor_free;
+  logic                                vec_factor_ready;
 
   // Read ports
-  logic           [   RD_PORTS-1:0] rd_valid_q;
-  logic           [SPM_WADDR_W-1:0] rd_addr_q        [RD_PORTS];
-  logic           [   RD_PORTS-1:0] rd_accept;
-  logic           [   RD_PORTS-1:0] rd_free;
-  logic           [   RD_PORTS-1:0] rd_load;
-  logic           [  RET_CNT_W-1:0] rd_used_q        [RD_PORTS];
-  logic           [   RD_PORTS-1:0] rd_room;
-  logic           [   RD_PORTS-1:0] ret_valid;
-  logic           [   RD_PORTS-1:0] ret_in_ready;
-  logic           [ SPM_WORD_W-1:0] ret_data         [RD_PORTS];
-  logic           [   RD_PORTS-1:0] ret_pop;
-  logic           [  RET_CNT_W-1:0] ret_count        [RD_PORTS];
+  logic           [      RD_PORTS-1:0] rd_valid_q;
+  logic           [   SPM_WADDR_W-1:0] rd_addr_q        [RD_PORTS];
+  logic           [      RD_PORTS-1:0] rd_accept;
+  logic           [      RD_PORTS-1:0] rd_free;
+  logic           [      RD_PORTS-1:0] rd_load;
+  logic           [     RET_CNT_W-1:0] rd_used          [RD_PORTS];
+  logic           [      RD_PORTS-1:0] rd_room;
+  dv_vq_rtag_t                         rd_tag           [RD_PORTS];
+  logic           [      RD_PORTS-1:0] tag_in_ready;
+  logic           [      RD_PORTS-1:0] tag_valid;
+  logic           [        RTAG_W-1:0] tag_bits         [RD_PORTS];
+  dv_vq_rtag_t                         tag_head         [RD_PORTS];
+  logic           [      RD_PORTS-1:0] ret_valid;
+  logic           [      RD_PORTS-1:0] ret_in_ready;
+  logic           [    SPM_WORD_W-1:0] ret_data         [RD_PORTS];
+  logic           [      RD_PORTS-1:0] ret_pop;
+  logic           [     RET_CNT_W-1:0] ret_count        [RD_PORTS];
 
   // Assembly
-  logic                             head_ready;
-  logic                             head_data_ok;
-  logic                             advance;
-  logic                             wr_room;
-  logic           [ SPM_WORD_W-1:0] word_data        [RD_PORTS];
-  logic           [           31:0] lane_a           [   LANES];
-  logic           [           31:0] lane_b           [   LANES];
-  logic                             quant_valid_s0;
-  logic           [           31:0] quant_elem_s0    [   LANES];
-  dv_vq_qtag_t                      quant_tag_s0;
-  logic                             quant_idle;
-  logic                             vec_valid_s0;
-  logic                             vec_param_s0;
-  logic                             quant_empty;
-  logic                             vec_empty;
-  logic                             vec_quant_clear;
-  dv_vq_out_t                       quant_out;
-  dv_vq_out_t                       vec_out;
-  dv_vq_out_t                       dp_out;
-  logic                             wr_empty;
+  logic                                head_ready;
+  logic                                head_data_ok;
+  logic                                advance;
+  logic                                wr_room;
+  logic           [    SPM_WORD_W-1:0] word_data        [RD_PORTS];
+  logic           [              31:0] lane_a           [   LANES];
+  logic           [              31:0] lane_b           [   LANES];
+  logic                                quant_valid_s0;
+  logic           [              31:0] quant_elem_s0    [   LANES];
+  dv_vq_qtag_t                         quant_tag_s0;
+  logic                                quant_idle;
+  logic                                vec_valid_s0;
+  logic                                vec_param_s0;
+  logic                                quant_empty;
+  logic                                vec_empty;
+  logic                                vec_quant_clear;
+  dv_vq_out_t                          quant_out;
+  dv_vq_out_t                          vec_out;
+  dv_vq_out_t                          dp_out;
+  logic                                wr_empty;
 
   // Softmax
-  dv_flag_mode_e                    smx_flag_mode;
-  logic                             smx_cmd_ready;
-  logic                             smx_group_valid;
-  dv_vq_group_t                     smx_group;
-  logic           [SPM_WADDR_W-1:0] smx_group_addr   [RD_PORTS];
-  logic                             smx_head_own;
-  logic                             smx_head_ready;
-  logic                             smx_quant_valid;
-  logic           [           31:0] smx_quant_elem   [   LANES];
-  dv_vq_qtag_t                      smx_quant_tag;
-  dv_vq_out_t                       smx_out;
-  logic                             smx_busy;
-  logic                             smx_idle;
+  dv_flag_mode_e                       smx_flag_mode;
+  logic                                smx_cmd_ready;
+  logic                                smx_group_valid;
+  dv_vq_group_t                        smx_group;
+  logic           [   SPM_WADDR_W-1:0] smx_group_addr   [RD_PORTS];
+  logic                                smx_head_own;
+  logic                                smx_head_ready;
+  logic                                smx_quant_valid;
+  logic           [              31:0] smx_quant_elem   [   LANES];
+  dv_vq_qtag_t                         smx_quant_tag;
+  dv_vq_out_t                          smx_out;
+  logic                                smx_busy;
+  logic                                smx_idle;
 
   // Column-axis tiles
-  logic                             col_fill;
-  logic                             col_fill_ready;
-  logic           [ SPM_WORD_W-1:0] col_words        [       2];
-  logic                             col_valid_s0;
-  logic           [           31:0] col_elem_s0      [   LANES];
-  dv_vq_qtag_t                      col_tag_s0;
-  logic                             col_empty;
+  logic                                col_fill;
+  logic                                col_fill_ready;
+  logic           [    SPM_WORD_W-1:0] col_words        [       2];
+  logic                                col_valid_s0;
+  logic           [              31:0] col_elem_s0      [   LANES];
+  dv_vq_qtag_t                         col_tag_s0;
+  logic                                col_empty;
 
   // Accept a descriptor
   assign cmd_quant = dv_desc_quant_t'(cmd_vq_cmd.desc);
@@ -150,6 +182,13 @@ module dv_vq
       .group_ready(group_ready),
       .group(seq_group),
       .group_addr(seq_group_addr),
+      .group_claim(seq_group_claim),
+      .factor_count(factor_count),
+      .factor_addr(factor_addr),
+      .factor_slot(factor_slot),
+      .factor_urgent(factor_urgent),
+      .factor_taken(factor_taken),
+      .factor_free(factor_free),
       .busy(seq_busy)
   );
 
@@ -205,6 +244,105 @@ module dv_vq
 
   assign group_issue = group_valid && group_ready;
 
+  // Bank of a word address, by the scratchpad's address map, from its low 2 * BANK_W bits.
+  // A SPM_BANKS that differs from the scratchpad's costs cycles but never changes a result.
+  function automatic logic [BANK_W-1:0] bank_of(logic [2*BANK_W-1:0] low);
+    return low[BANK_W-1:0] ^ low[2*BANK_W-1:BANK_W];
+  endfunction
+
+  // Remember the banks of the last two words each port handed over, which the scratchpad's
+  // port queue can still hold
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_rd_sent
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_sent_valid_q[p] <= '0;
+      end else if (rd_accept[p]) begin
+        rd_sent_valid_q[p] <= {rd_sent_valid_q[p][0], 1'b1};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_accept[p]) begin
+        rd_sent_bank_q[p][0] <= bank_of(rd_addr_q[p][2*BANK_W-1:0]);
+        rd_sent_bank_q[p][1] <= rd_sent_bank_q[p][0];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_wr_sent
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_sent_valid_q[p] <= 1'b0;
+      end else if (vq_spm_wr_valid[p] && spm_vq_wr_ready[p]) begin
+        wr_sent_valid_q[p] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (vq_spm_wr_valid[p] && spm_vq_wr_ready[p]) begin
+        wr_sent_bank_q[p] <= bank_of(vq_spm_wr_req[p].addr[2*BANK_W-1:0]);
+      end
+    end
+  end
+
+  // Mark the banks that the engine's own words can meet a factor read at: words the group
+  // sends now, words the ports still hold, and words the port queues may still hold. The
+  // second-last word of a read port counts only while that queue is full.
+  always_comb begin
+    bank_busy = '0;
+    for (int q = 0; q < RD_PORTS; q++) begin
+      if (seq_group_claim[q]) begin
+        bank_busy[bank_of(seq_group_addr[q][2*BANK_W-1:0])] = 1'b1;
+      end
+      if (rd_valid_q[q]) begin
+        bank_busy[bank_of(rd_addr_q[q][2*BANK_W-1:0])] = 1'b1;
+      end
+      if (rd_sent_valid_q[q][0]) begin
+        bank_busy[rd_sent_bank_q[q][0]] = 1'b1;
+      end
+      if (rd_sent_valid_q[q][1] && !spm_vq_rd_ready[q]) begin
+        bank_busy[rd_sent_bank_q[q][1]] = 1'b1;
+      end
+    end
+    for (int q = 0; q < WR_PORTS; q++) begin
+      if (vq_spm_wr_valid[q]) begin
+        bank_busy[bank_of(vq_spm_wr_req[q].addr[2*BANK_W-1:0])] = 1'b1;
+      end
+      if (wr_sent_valid_q[q]) begin
+        bank_busy[wr_sent_bank_q[q]] = 1'b1;
+      end
+    end
+  end
+
+  // Hold back a factor word on a busy bank, because a factor read that wins a bank from a
+  // row's word costs the row stream a cycle. Words that a waiting row needs go regardless.
+  always_comb begin
+    for (int i = 0; i < RD_PORTS; i++) begin
+      factor_word_addr[i] = factor_addr + SPM_WADDR_W'(i);
+      factor_clash[i] = bank_busy[bank_of(factor_word_addr[i][2*BANK_W-1:0])] && !factor_urgent;
+    end
+  end
+
+  // Read factor words, in stream order, on the ports that the group leaves free
+  always_comb begin
+    factor_load  = '0;
+    factor_taken = '0;
+    factor_stop  = cmd_vq_abort;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      factor_open[p] = !seq_group_claim[p] && rd_free[p] && rd_room[p];
+      factor_load_addr[p] = factor_word_addr[factor_taken[1:0]];
+      factor_load_slot[p] = factor_slot + FACTOR_SLOT_W'(factor_taken);
+      if (factor_open[p] && !factor_stop && (factor_taken < factor_count)) begin
+        if (factor_clash[factor_taken[1:0]]) begin
+          factor_stop = 1'b1;
+        end else begin
+          factor_load[p] = 1'b1;
+          factor_taken   = factor_taken + 1'b1;
+        end
+      end
+    end
+  end
+
   dv_fifo #(
       .WIDTH(GROUP_W),
       .DEPTH(GROUP_DEPTH)
@@ -225,8 +363,8 @@ module dv_vq
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_rd
     assign rd_accept[p] = rd_valid_q[p] && spm_vq_rd_ready[p];
     assign rd_free[p]   = !rd_valid_q[p] || rd_accept[p];
-    assign rd_room[p]   = (rd_used_q[p] < RET_CNT_W'(RET_DEPTH));
-    assign rd_load[p]   = group_issue && group.rd_en[p];
+    assign rd_room[p]   = (rd_used[p] < RET_CNT_W'(RET_DEPTH));
+    assign rd_load[p]   = (group_issue && group.rd_en[p]) || factor_load[p];
 
     // Hold each request until the port takes it
     always_ff @(posedge clk or negedge rst_n) begin
@@ -241,7 +379,7 @@ module dv_vq
 
     always_ff @(posedge clk) begin
       if (rd_load[p]) begin
-        rd_addr_q[p] <= group_addr[p];
+        rd_addr_q[p] <= factor_load[p] ? factor_load_addr[p] : group_addr[p];
       end
     end
 
@@ -251,14 +389,25 @@ module dv_vq
     assign vq_spm_rd_req[p].mask  = '0;
     assign vq_spm_rd_req[p].data  = '0;
 
-    // Count return entries reserved from request to pop
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_used_q[p] <= '0;
-      end else begin
-        rd_used_q[p] <= rd_used_q[p] + RET_CNT_W'(rd_load[p]) - RET_CNT_W'(ret_pop[p]);
-      end
-    end
+    // Tag each read from request to pop, which also counts the return entries reserved
+    assign rd_tag[p]              = '{factor: factor_load[p], slot: factor_load_slot[p]};
+
+    dv_fifo #(
+        .WIDTH(RTAG_W),
+        .DEPTH(RET_DEPTH)
+    ) u_tag_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(rd_load[p]),
+        .in_ready(tag_in_ready[p]),
+        .in_data(rd_tag[p]),
+        .out_valid(tag_valid[p]),
+        .out_ready(ret_pop[p]),
+        .out_data(tag_bits[p]),
+        .count(rd_used[p])
+    );
+
+    assign tag_head[p] = dv_vq_rtag_t'(tag_bits[p]);
 
     dv_fifo #(
         .WIDTH(SPM_WORD_W),
@@ -275,15 +424,19 @@ module dv_vq
         .count(ret_count[p])
     );
 
-    assign word_data[p] = head.rd_en[p] ? ret_data[p] : '0;
-    assign ret_pop[p]   = head_pop && head.rd_en[p];
+    // Move a factor word into its slot as soon as it is back
+    assign factor_fill[p]      = ret_valid[p] && tag_head[p].factor;
+    assign factor_fill_slot[p] = tag_head[p].slot;
+
+    assign word_data[p]        = head.rd_en[p] ? ret_data[p] : '0;
+    assign ret_pop[p]          = (head_pop && head.rd_en[p]) || factor_fill[p];
   end
 
   // Take the head group when its words are back and its datapath can take it
   always_comb begin
     head_data_ok = head_valid;
     for (int p = 0; p < RD_PORTS; p++) begin
-      if (head.rd_en[p] && !ret_valid[p]) begin
+      if (head.rd_en[p] && !(ret_valid[p] && !tag_head[p].factor)) begin
         head_data_ok = 1'b0;
       end
     end
@@ -301,7 +454,7 @@ module dv_vq
       case (head.kind)
         GROUP_QUANT:     head_ready = advance && vec_quant_clear && col_empty;
         GROUP_QUANT_COL: head_ready = col_fill_ready;
-        GROUP_VEC_ROW:   head_ready = advance && col_empty;
+        GROUP_VEC_ROW:   head_ready = advance && col_empty && vec_factor_ready;
         GROUP_VEC_PARAM: head_ready = 1'b1;
         default:         head_ready = 1'b1;
       endcase
@@ -395,6 +548,11 @@ module dv_vq
       .vec_b_s0(lane_b),
       .vec_lanes_s0(head.lane_valid),
       .vec_tag_s0(head.vtag),
+      .vec_factor_fill_valid(factor_fill),
+      .vec_factor_fill_slot(factor_fill_slot),
+      .vec_factor_fill_word(ret_data),
+      .vec_factor_ready(vec_factor_ready),
+      .vec_factor_free(factor_free),
       .vec_out(vec_out),
       .vec_empty(vec_empty),
       .vec_quant_clear(vec_quant_clear)
@@ -428,7 +586,7 @@ module dv_vq
   always_comb begin
     vq_cmd_idle = !seq_busy && !head_valid && quant_idle && vec_empty && wr_empty && smx_idle;
     for (int p = 0; p < RD_PORTS; p++) begin
-      if (rd_used_q[p] != '0) begin
+      if (rd_used[p] != '0) begin
         vq_cmd_idle = 1'b0;
       end
     end
@@ -437,6 +595,6 @@ module dv_vq
   // Unused status
   logic unused_status;
   assign unused_status = ^{group_count, ret_in_ready, ret_count[0], ret_count[1], ret_count[2],
-                           ret_count[3]};
+                           ret_count[3], tag_in_ready, tag_valid};
 
 endmodule

@@ -22,6 +22,14 @@ package dv_vq_pkg;
   localparam int unsigned ROWSCALE_DEPTH = 4;
   localparam int unsigned QUANT_OUT_MIN = 9;
 
+  // Row factor buffer: slots of one factor word, eight rows each
+  localparam int unsigned FACTOR_SLOTS = 8;
+  localparam int unsigned FACTOR_SLOT_W = $clog2(FACTOR_SLOTS);
+  localparam int unsigned WORD_FACTORS = 8;
+  localparam int unsigned FACTOR_LANE_W = $clog2(WORD_FACTORS);
+  localparam int unsigned FACTOR_CNT_W = $clog2(FACTOR_SLOTS + 1);
+  localparam int unsigned FACTOR_ISSUE_W = $clog2(RD_PORTS + 1);
+
   localparam logic [31:0] FP32_QNAN = 32'h7FC0_0000;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
@@ -66,18 +74,17 @@ package dv_vq_pkg;
     logic [SPM_ADDR_W-1:0]  scale_pitch;
   } dv_vq_ctag_t;
 
-  // VEC row tags. A row reads its row factor at factor_row of the factor buffer, and a row
-  // group with factor_word also brings the factor word of its eight rows on port 2. A
-  // parameter group with factor_block brings four factor words in place of scale and bias.
+  // VEC row tags. A row takes its row factor from lane factor_lane of buffer slot
+  // factor_slot, and the row with factor_last frees the slot.
   typedef struct packed {
-    logic                   rowscale;
-    logic [4:0]             factor_row;
-    logic                   factor_word;
-    logic                   factor_block;
-    logic [SEQ_W-1:0]       seq;
-    dv_vec_ops_t            ops;
-    logic                   desc_last;
-    logic [SPM_WADDR_W-1:0] dst_word;
+    logic                     rowscale;
+    logic [FACTOR_SLOT_W-1:0] factor_slot;
+    logic [FACTOR_LANE_W-1:0] factor_lane;
+    logic                     factor_last;
+    logic [SEQ_W-1:0]         seq;
+    dv_vec_ops_t              ops;
+    logic                     desc_last;
+    logic [SPM_WADDR_W-1:0]   dst_word;
   } dv_vq_vtag_t;
 
   // One read group: the words of one cycle of work
@@ -89,6 +96,12 @@ package dv_vq_pkg;
     dv_vq_ctag_t         ctag;
     dv_vq_vtag_t         vtag;
   } dv_vq_group_t;
+
+  // Owner of one read in flight: a group word, or a row factor word for a buffer slot
+  typedef struct packed {
+    logic                     factor;
+    logic [FACTOR_SLOT_W-1:0] slot;
+  } dv_vq_rtag_t;
 
   // One scratchpad write with its descriptor slot
   typedef struct packed {

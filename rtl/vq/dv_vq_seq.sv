@@ -6,102 +6,125 @@ module dv_vq_seq
 #(
     parameter bit TRAINING = 1'b0
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           cmd_valid,
-    output logic                           cmd_ready,
-    input  dv_eng_cmd_t                    cmd,
-    input  logic         [      SEQ_W-1:0] cmd_seq,
-    input  logic                           slot_free,
-    input  logic                           abort,
-    output logic                           group_valid,
-    input  logic                           group_ready,
-    output dv_vq_group_t                   group,
-    output logic         [SPM_WADDR_W-1:0] group_addr [RD_PORTS],
-    output logic                           busy
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              cmd_valid,
+    output logic                              cmd_ready,
+    input  dv_eng_cmd_t                       cmd,
+    input  logic         [         SEQ_W-1:0] cmd_seq,
+    input  logic                              slot_free,
+    input  logic                              abort,
+    output logic                              group_valid,
+    input  logic                              group_ready,
+    output dv_vq_group_t                      group,
+    output logic         [   SPM_WADDR_W-1:0] group_addr   [RD_PORTS],
+    output logic         [      RD_PORTS-1:0] group_claim,
+    output logic         [FACTOR_ISSUE_W-1:0] factor_count,
+    output logic         [   SPM_WADDR_W-1:0] factor_addr,
+    output logic         [ FACTOR_SLOT_W-1:0] factor_slot,
+    output logic                              factor_urgent,
+    input  logic         [FACTOR_ISSUE_W-1:0] factor_taken,
+    input  logic                              factor_free,
+    output logic                              busy
 );
 
   typedef enum logic [2:0] {
-    SEQ_IDLE   = 3'd0,
-    SEQ_QUANT  = 3'd1,
-    SEQ_PARAM  = 3'd2,
-    SEQ_ROWS   = 3'd3,
-    SEQ_QCOL   = 3'd4,
-    SEQ_FACTOR = 3'd5
+    SEQ_IDLE  = 3'd0,
+    SEQ_QUANT = 3'd1,
+    SEQ_PARAM = 3'd2,
+    SEQ_ROWS  = 3'd3,
+    SEQ_QCOL  = 3'd4
   } dv_vq_seq_state_e;
 
   localparam int unsigned BLK_W = 11;
+  localparam int unsigned VECTOR_W = 14;
+  localparam int unsigned STRIPE_W = 12;
 
-  dv_vq_seq_state_e                    seq_state_q;
+  dv_vq_seq_state_e                     seq_state_q;
   // Each view of the raw descriptor uses only its own fields
   /* verilator lint_off UNUSEDSIGNAL */
-  dv_desc_quant_t                      cmd_quant;
-  dv_desc_vec_t                        cmd_vec;
+  dv_desc_quant_t                       cmd_quant;
+  dv_desc_vec_t                         cmd_vec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                seq_accept;
-  logic                                seq_step;
-  logic                                seq_desc_first_q;
+  logic                                 seq_accept;
+  logic                                 seq_step;
+  logic                                 seq_desc_first_q;
 
   // Descriptor fields held while running
-  logic             [       SEQ_W-1:0] desc_seq_q;
-  dv_fmt_e                             desc_fmt_q;
-  dv_round_e                           desc_round_q;
-  dv_vec_ops_t                         desc_ops_q;
-  logic             [            15:0] desc_rows_q;
-  logic             [            15:0] desc_cols_q;
-  logic             [            31:0] desc_seed_q;
-  logic             [DESC_INDEX_W-1:0] desc_index_q;
-  logic             [ SPM_WADDR_W-1:0] desc_src_pitch_q;
-  logic             [ SPM_WADDR_W-1:0] desc_dst_pitch_q;
-  logic             [ SPM_WADDR_W-1:0] desc_res_pitch_q;
-  logic             [  SPM_ADDR_W-1:0] desc_scale_pitch_q;
-  logic             [ SPM_WADDR_W-1:0] desc_src_base_q;
-  logic             [ SPM_WADDR_W-1:0] desc_dst_base_q;
-  logic             [ SPM_WADDR_W-1:0] desc_res_base_q;
-  logic             [ SPM_WADDR_W-1:0] desc_vscale_q;
-  logic             [ SPM_WADDR_W-1:0] desc_vbias_q;
-  logic             [       BLK_W-1:0] desc_last_blk_q;
-  logic                                desc_rowscale_q;
-  logic             [ SPM_WADDR_W-1:0] desc_factor_base_q;
+  logic             [        SEQ_W-1:0] desc_seq_q;
+  dv_fmt_e                              desc_fmt_q;
+  dv_round_e                            desc_round_q;
+  dv_vec_ops_t                          desc_ops_q;
+  logic             [             15:0] desc_rows_q;
+  logic             [             15:0] desc_cols_q;
+  logic             [             31:0] desc_seed_q;
+  logic             [ DESC_INDEX_W-1:0] desc_index_q;
+  logic             [  SPM_WADDR_W-1:0] desc_src_pitch_q;
+  logic             [  SPM_WADDR_W-1:0] desc_dst_pitch_q;
+  logic             [  SPM_WADDR_W-1:0] desc_res_pitch_q;
+  logic             [   SPM_ADDR_W-1:0] desc_scale_pitch_q;
+  logic             [  SPM_WADDR_W-1:0] desc_src_base_q;
+  logic             [  SPM_WADDR_W-1:0] desc_dst_base_q;
+  logic             [  SPM_WADDR_W-1:0] desc_res_base_q;
+  logic             [  SPM_WADDR_W-1:0] desc_vscale_q;
+  logic             [  SPM_WADDR_W-1:0] desc_vbias_q;
+  logic             [        BLK_W-1:0] desc_last_blk_q;
+  logic                                 desc_rowscale_q;
+  logic             [  SPM_WADDR_W-1:0] desc_factor_base_q;
+  logic             [     VECTOR_W-1:0] desc_factor_words_q;
 
   // Walk position
-  logic             [            15:0] walk_row_q;
-  logic             [       BLK_W-1:0] walk_blk_q;
-  logic                                walk_half_q;
-  logic             [            15:0] walk_col_q;
-  logic             [ SPM_WADDR_W-1:0] walk_src_row_q;
-  logic             [ SPM_WADDR_W-1:0] walk_dst_row_q;
-  logic             [ SPM_WADDR_W-1:0] walk_res_row_q;
-  logic             [  SPM_ADDR_W-1:0] walk_scale_row_q;
-  logic             [ SPM_WADDR_W-1:0] walk_src_ptr_q;
-  logic             [ SPM_WADDR_W-1:0] walk_factor_q;
+  logic             [             15:0] walk_row_q;
+  logic             [        BLK_W-1:0] walk_blk_q;
+  logic                                 walk_half_q;
+  logic             [             15:0] walk_col_q;
+  logic             [  SPM_WADDR_W-1:0] walk_src_row_q;
+  logic             [  SPM_WADDR_W-1:0] walk_dst_row_q;
+  logic             [  SPM_WADDR_W-1:0] walk_res_row_q;
+  logic             [   SPM_ADDR_W-1:0] walk_scale_row_q;
+  logic             [  SPM_WADDR_W-1:0] walk_src_ptr_q;
+  logic             [FACTOR_SLOT_W-1:0] walk_slot_q;
 
-  logic                                walk_row_last;
-  logic                                walk_blk_last;
-  logic             [            16:0] walk_left;
-  logic             [            16:0] walk_elem;
-  logic             [       LANES-1:0] walk_lanes;
-  logic                                walk_hi_word;
-  logic                                walk_stripe_last;
-  logic                                walk_has_param;
-  logic                                walk_factor_block;
-  logic                                walk_factor_word;
-  logic             [            16:0] walk_rows_left;
+  logic                                 walk_row_last;
+  logic                                 walk_blk_last;
+  logic             [             16:0] walk_left;
+  logic             [             16:0] walk_elem;
+  logic             [        LANES-1:0] walk_lanes;
+  logic                                 walk_hi_word;
+  logic                                 walk_stripe_last;
+  logic                                 walk_has_param;
+  logic                                 walk_window_first;
+  logic                                 walk_window_last;
+  logic                                 walk_row_step;
+  logic                                 walk_row_wait;
+  logic                                 walk_row_blocked;
 
   // Row factors of a VEC row scale
-  logic                                cmd_rowscale;
-  logic                                cmd_factor_block;
-  logic             [            13:0] cmd_vector_words;
-  logic             [ SPM_WADDR_W-1:0] cmd_factor_base;
+  logic                                 cmd_rowscale;
+  logic             [     VECTOR_W-1:0] cmd_vector_words;
+  logic             [     STRIPE_W-1:0] cmd_stripes;
+  logic             [  SPM_WADDR_W-1:0] cmd_factor_base;
+
+  // Row factor stream, read ahead of the rows into the factor buffer
+  logic             [  SPM_WADDR_W-1:0] factor_addr_q;
+  logic             [     VECTOR_W-1:0] factor_pass_left_q;
+  logic             [     STRIPE_W-1:0] factor_passes_q;
+  logic             [FACTOR_SLOT_W-1:0] factor_slot_q;
+  logic             [ FACTOR_CNT_W-1:0] factor_used_q;
+  logic             [ FACTOR_CNT_W-1:0] factor_lead_q;
+  logic             [ FACTOR_CNT_W-1:0] factor_room;
+  logic                                 factor_active;
+  logic                                 factor_issue;
+  logic                                 factor_pass_end;
 
   // Column-axis walk
-  logic                                col_start;
-  logic                                col_quant;
-  dv_vq_group_t                        col_group;
-  logic             [ SPM_WADDR_W-1:0] col_addr           [RD_PORTS];
-  logic                                col_last;
-  dv_vq_group_t                        row_group;
-  logic             [ SPM_WADDR_W-1:0] row_addr           [RD_PORTS];
+  logic                                 col_start;
+  logic                                 col_quant;
+  dv_vq_group_t                         col_group;
+  logic             [  SPM_WADDR_W-1:0] col_addr            [RD_PORTS];
+  logic                                 col_last;
+  dv_vq_group_t                         row_group;
+  logic             [  SPM_WADDR_W-1:0] row_addr            [RD_PORTS];
 
   assign cmd_quant = dv_desc_quant_t'(cmd.desc);
   assign cmd_vec = dv_desc_vec_t'(cmd.desc);
@@ -154,20 +177,48 @@ module dv_vq_seq
   assign walk_stripe_last = ({1'b0, walk_col_q} + 17'd16 >= {1'b0, desc_cols_q});
   assign walk_has_param = desc_ops_q.scale || desc_ops_q.bias;
 
-  // With a residual add every port of a row group is taken, so the factors come four words
-  // at a time in a group of their own; otherwise each eighth row brings its word on port 2
-  assign walk_factor_block = desc_rowscale_q && desc_ops_q.residual;
-  assign walk_factor_word = desc_rowscale_q && !desc_ops_q.residual && (walk_row_q[2:0] == '0);
-  assign walk_rows_left = {1'b0, desc_rows_q} - {1'b0, walk_row_q};
+  // Factor windows: each factor word serves eight rows of a stripe
+  assign walk_window_first = (walk_row_q[2:0] == '0);
+  assign walk_window_last = (walk_row_q[2:0] == 3'd7) || walk_row_last;
 
   // Factor vector: the alpha or recip vector of the statistics, 2 or 3 vectors of
-  // ceil(rows / 8) words past stats_addr
+  // ceil(rows / 8) words past stats_addr, read once per stripe
   assign cmd_rowscale = (cmd_vec.rowscale != ROWSCALE_NONE);
-  assign cmd_factor_block = cmd_rowscale && cmd_vec.ops.residual;
-  assign cmd_vector_words = 14'((17'(cmd_vec.rows) + 17'd7) >> 3);
+  assign cmd_vector_words = VECTOR_W'((17'(cmd_vec.rows) + 17'd7) >> 3);
+  assign cmd_stripes = STRIPE_W'((17'(cmd_vec.cols) + 17'd15) >> 4);
   assign cmd_factor_base = cmd_vec.stats_addr[SPM_ADDR_W-1:5] +
       SPM_WADDR_W'({cmd_vector_words, 1'b0}) +
       ((cmd_vec.rowscale == ROWSCALE_RECIP) ? SPM_WADDR_W'(cmd_vector_words) : '0);
+
+  // Offer up to one factor word per read port, within the stripe's pass and the free slots
+  assign factor_active = desc_rowscale_q && (factor_pass_left_q != '0) &&
+      ((seq_state_q == SEQ_PARAM) || (seq_state_q == SEQ_ROWS));
+  assign factor_room = FACTOR_CNT_W'(FACTOR_SLOTS) - factor_used_q;
+
+  always_comb begin
+    factor_count = FACTOR_ISSUE_W'(RD_PORTS);
+    if (factor_pass_left_q < VECTOR_W'(RD_PORTS)) begin
+      factor_count = FACTOR_ISSUE_W'(factor_pass_left_q);
+    end
+    if (factor_room < FACTOR_CNT_W'(factor_count)) begin
+      factor_count = FACTOR_ISSUE_W'(factor_room);
+    end
+    if (!factor_active) begin
+      factor_count = '0;
+    end
+  end
+
+  assign factor_addr = factor_addr_q;
+  assign factor_slot = factor_slot_q;
+  assign factor_urgent = (factor_lead_q == '0);
+  assign factor_issue = (factor_taken != '0);
+  assign factor_pass_end = (factor_pass_left_q == VECTOR_W'(factor_taken));
+
+  // A row that opens a factor window waits until its word is read, in this cycle at the
+  // latest. A row group that takes every port leaves them to the factor reads instead.
+  assign walk_row_wait = desc_rowscale_q && (seq_state_q == SEQ_ROWS) && walk_window_first &&
+      (factor_lead_q == '0);
+  assign walk_row_blocked = walk_row_wait && (&row_group.rd_en);
 
   // Form the group of this cycle
   always_comb begin
@@ -190,8 +241,9 @@ module dv_vq_seq
     row_group.vtag.desc_last = walk_row_last && walk_stripe_last;
     row_group.vtag.dst_word = walk_dst_row_q;
     row_group.vtag.rowscale = desc_rowscale_q;
-    row_group.vtag.factor_row = walk_row_q[4:0];
-    row_group.vtag.factor_word = walk_factor_word;
+    row_group.vtag.factor_slot = walk_slot_q;
+    row_group.vtag.factor_lane = walk_row_q[2:0];
+    row_group.vtag.factor_last = walk_window_last;
     for (int p = 0; p < RD_PORTS; p++) begin
       row_addr[p] = '0;
     end
@@ -218,24 +270,12 @@ module dv_vq_seq
       SEQ_ROWS: begin
         row_group.kind = GROUP_VEC_ROW;
         row_group.rd_en = {
-          desc_ops_q.residual && walk_hi_word,
-          desc_ops_q.residual || walk_factor_word,
-          walk_hi_word,
-          1'b1
+          desc_ops_q.residual && walk_hi_word, desc_ops_q.residual, walk_hi_word, 1'b1
         };
         row_addr[0] = walk_src_row_q;
         row_addr[1] = walk_src_row_q + 1'b1;
-        row_addr[2] = walk_factor_word ? walk_factor_q : walk_res_row_q;
+        row_addr[2] = walk_res_row_q;
         row_addr[3] = walk_res_row_q + 1'b1;
-      end
-      SEQ_FACTOR: begin
-        row_group.kind = GROUP_VEC_PARAM;
-        row_group.lane_valid = '1;
-        row_group.vtag.factor_block = 1'b1;
-        for (int p = 0; p < RD_PORTS; p++) begin
-          row_group.rd_en[p] = (walk_rows_left > 17'(8 * p));
-          row_addr[p] = walk_factor_q + SPM_WADDR_W'(p);
-        end
       end
       default: begin
         row_group.kind  = GROUP_QUANT;
@@ -258,8 +298,11 @@ module dv_vq_seq
     end
   end
 
-  assign group_valid = (seq_state_q != SEQ_IDLE) && !abort;
+  assign group_valid = (seq_state_q != SEQ_IDLE) && !abort && !walk_row_blocked &&
+      !(walk_row_wait && !factor_issue);
+  assign group_claim = walk_row_blocked ? '0 : group.rd_en;
   assign seq_step = group_valid && group_ready;
+  assign walk_row_step = seq_step && (seq_state_q == SEQ_ROWS);
 
   // Latch the descriptor
   always_ff @(posedge clk) begin
@@ -268,41 +311,43 @@ module dv_vq_seq
       desc_seed_q  <= cmd.seed;
       desc_index_q <= cmd.index;
       if (cmd_quant.hdr.opcode == OP_QUANT) begin
-        desc_fmt_q         <= cmd_quant.fmt;
-        desc_round_q       <= cmd_quant.round;
-        desc_ops_q         <= '0;
-        desc_rows_q        <= cmd_quant.rows;
-        desc_cols_q        <= cmd_quant.cols;
-        desc_src_pitch_q   <= cmd_quant.src_pitch[SPM_ADDR_W-1:5];
-        desc_dst_pitch_q   <= cmd_quant.dst_pitch[SPM_ADDR_W-1:5];
-        desc_res_pitch_q   <= '0;
-        desc_scale_pitch_q <= cmd_quant.scale_pitch;
-        desc_src_base_q    <= cmd_quant.src_addr[SPM_ADDR_W-1:5];
-        desc_dst_base_q    <= cmd_quant.dst_addr[SPM_ADDR_W-1:5];
-        desc_res_base_q    <= '0;
-        desc_vscale_q      <= '0;
-        desc_vbias_q       <= '0;
-        desc_last_blk_q    <= BLK_W'((cmd_quant.cols - 16'd1) >> 5);
-        desc_rowscale_q    <= 1'b0;
-        desc_factor_base_q <= '0;
+        desc_fmt_q          <= cmd_quant.fmt;
+        desc_round_q        <= cmd_quant.round;
+        desc_ops_q          <= '0;
+        desc_rows_q         <= cmd_quant.rows;
+        desc_cols_q         <= cmd_quant.cols;
+        desc_src_pitch_q    <= cmd_quant.src_pitch[SPM_ADDR_W-1:5];
+        desc_dst_pitch_q    <= cmd_quant.dst_pitch[SPM_ADDR_W-1:5];
+        desc_res_pitch_q    <= '0;
+        desc_scale_pitch_q  <= cmd_quant.scale_pitch;
+        desc_src_base_q     <= cmd_quant.src_addr[SPM_ADDR_W-1:5];
+        desc_dst_base_q     <= cmd_quant.dst_addr[SPM_ADDR_W-1:5];
+        desc_res_base_q     <= '0;
+        desc_vscale_q       <= '0;
+        desc_vbias_q        <= '0;
+        desc_last_blk_q     <= BLK_W'((cmd_quant.cols - 16'd1) >> 5);
+        desc_rowscale_q     <= 1'b0;
+        desc_factor_base_q  <= '0;
+        desc_factor_words_q <= '0;
       end else begin
-        desc_fmt_q         <= FMT_FP32;
-        desc_round_q       <= ROUND_RNE;
-        desc_ops_q         <= cmd_vec.ops;
-        desc_rows_q        <= cmd_vec.rows;
-        desc_cols_q        <= cmd_vec.cols;
-        desc_src_pitch_q   <= cmd_vec.src_pitch[SPM_ADDR_W-1:5];
-        desc_dst_pitch_q   <= cmd_vec.dst_pitch[SPM_ADDR_W-1:5];
-        desc_res_pitch_q   <= cmd_vec.res_pitch[SPM_ADDR_W-1:5];
-        desc_scale_pitch_q <= '0;
-        desc_src_base_q    <= cmd_vec.src_addr[SPM_ADDR_W-1:5];
-        desc_dst_base_q    <= cmd_vec.dst_addr[SPM_ADDR_W-1:5];
-        desc_res_base_q    <= cmd_vec.res_addr[SPM_ADDR_W-1:5];
-        desc_vscale_q      <= cmd_vec.scale_addr[SPM_ADDR_W-1:5];
-        desc_vbias_q       <= cmd_vec.bias_addr[SPM_ADDR_W-1:5];
-        desc_last_blk_q    <= '0;
-        desc_rowscale_q    <= cmd_rowscale;
-        desc_factor_base_q <= cmd_factor_base;
+        desc_fmt_q          <= FMT_FP32;
+        desc_round_q        <= ROUND_RNE;
+        desc_ops_q          <= cmd_vec.ops;
+        desc_rows_q         <= cmd_vec.rows;
+        desc_cols_q         <= cmd_vec.cols;
+        desc_src_pitch_q    <= cmd_vec.src_pitch[SPM_ADDR_W-1:5];
+        desc_dst_pitch_q    <= cmd_vec.dst_pitch[SPM_ADDR_W-1:5];
+        desc_res_pitch_q    <= cmd_vec.res_pitch[SPM_ADDR_W-1:5];
+        desc_scale_pitch_q  <= '0;
+        desc_src_base_q     <= cmd_vec.src_addr[SPM_ADDR_W-1:5];
+        desc_dst_base_q     <= cmd_vec.dst_addr[SPM_ADDR_W-1:5];
+        desc_res_base_q     <= cmd_vec.res_addr[SPM_ADDR_W-1:5];
+        desc_vscale_q       <= cmd_vec.scale_addr[SPM_ADDR_W-1:5];
+        desc_vbias_q        <= cmd_vec.bias_addr[SPM_ADDR_W-1:5];
+        desc_last_blk_q     <= '0;
+        desc_rowscale_q     <= cmd_rowscale;
+        desc_factor_base_q  <= cmd_factor_base;
+        desc_factor_words_q <= cmd_vector_words;
       end
     end else if (seq_step && (seq_state_q == SEQ_ROWS) && walk_row_last) begin
       desc_vscale_q <= desc_vscale_q + SPM_WADDR_W'(2);
@@ -324,7 +369,6 @@ module dv_vq_seq
       walk_res_row_q   <= '0;
       walk_scale_row_q <= '0;
       walk_src_ptr_q   <= '0;
-      walk_factor_q    <= '0;
     end else if (abort) begin
       seq_state_q      <= SEQ_IDLE;
       seq_desc_first_q <= 1'b0;
@@ -349,11 +393,8 @@ module dv_vq_seq
         walk_dst_row_q   <= cmd_vec.dst_addr[SPM_ADDR_W-1:5];
         walk_res_row_q   <= cmd_vec.res_addr[SPM_ADDR_W-1:5];
         walk_scale_row_q <= '0;
-        walk_factor_q    <= cmd_factor_base;
         if (cmd_vec.ops.scale || cmd_vec.ops.bias) begin
           seq_state_q <= SEQ_PARAM;
-        end else if (cmd_factor_block) begin
-          seq_state_q <= SEQ_FACTOR;
         end else begin
           seq_state_q <= SEQ_ROWS;
         end
@@ -380,11 +421,7 @@ module dv_vq_seq
           end
         end
         SEQ_PARAM: begin
-          seq_state_q <= walk_factor_block ? SEQ_FACTOR : SEQ_ROWS;
-        end
-        SEQ_FACTOR: begin
-          seq_state_q   <= SEQ_ROWS;
-          walk_factor_q <= walk_factor_q + SPM_WADDR_W'(4);
+          seq_state_q <= SEQ_ROWS;
         end
         SEQ_QCOL: begin
           if (col_last) begin
@@ -396,15 +433,8 @@ module dv_vq_seq
           walk_src_row_q <= walk_src_row_q + desc_src_pitch_q;
           walk_dst_row_q <= walk_dst_row_q + desc_dst_pitch_q;
           walk_res_row_q <= walk_res_row_q + desc_res_pitch_q;
-          if (walk_factor_word) begin
-            walk_factor_q <= walk_factor_q + 1'b1;
-          end
-          if (walk_factor_block && (walk_row_q[4:0] == 5'd31)) begin
-            seq_state_q <= SEQ_FACTOR;
-          end
           if (walk_row_last) begin
             walk_row_q     <= '0;
-            walk_factor_q  <= desc_factor_base_q;
             walk_col_q     <= walk_col_q + 16'd16;
             walk_src_row_q <= desc_src_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
             walk_dst_row_q <= desc_dst_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
@@ -413,8 +443,6 @@ module dv_vq_seq
               seq_state_q <= SEQ_IDLE;
             end else if (walk_has_param) begin
               seq_state_q <= SEQ_PARAM;
-            end else if (walk_factor_block) begin
-              seq_state_q <= SEQ_FACTOR;
             end else begin
               seq_state_q <= SEQ_ROWS;
             end
@@ -424,6 +452,54 @@ module dv_vq_seq
           seq_state_q <= SEQ_IDLE;
         end
       endcase
+    end
+  end
+
+  // Walk the factor stream, one pass over the factor vector per stripe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_addr_q      <= '0;
+      factor_pass_left_q <= '0;
+      factor_passes_q    <= '0;
+    end else if (abort) begin
+      factor_pass_left_q <= '0;
+      factor_passes_q    <= '0;
+    end else if (seq_accept) begin
+      factor_addr_q <= cmd_factor_base;
+      factor_pass_left_q <= (cmd_rowscale && (cmd_quant.hdr.opcode != OP_QUANT)) ?
+          cmd_vector_words : '0;
+      factor_passes_q <= cmd_stripes - 1'b1;
+    end else if (factor_issue) begin
+      factor_addr_q      <= factor_addr_q + SPM_WADDR_W'(factor_taken);
+      factor_pass_left_q <= factor_pass_left_q - VECTOR_W'(factor_taken);
+      if (factor_pass_end && (factor_passes_q != '0)) begin
+        factor_addr_q      <= desc_factor_base_q;
+        factor_pass_left_q <= desc_factor_words_q;
+        factor_passes_q    <= factor_passes_q - 1'b1;
+      end
+    end
+  end
+
+  // Count factor slots held until their last row leaves, and words read ahead of the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_slot_q <= '0;
+      factor_used_q <= '0;
+      factor_lead_q <= '0;
+      walk_slot_q   <= '0;
+    end else if (abort) begin
+      factor_slot_q <= '0;
+      factor_used_q <= '0;
+      factor_lead_q <= '0;
+      walk_slot_q   <= '0;
+    end else begin
+      factor_slot_q <= factor_slot_q + FACTOR_SLOT_W'(factor_taken);
+      factor_used_q <= factor_used_q + FACTOR_CNT_W'(factor_taken) - FACTOR_CNT_W'(factor_free);
+      factor_lead_q <= factor_lead_q + FACTOR_CNT_W'(factor_taken) -
+          FACTOR_CNT_W'(walk_row_step && desc_rowscale_q && walk_window_first);
+      if (walk_row_step && desc_rowscale_q && walk_window_last) begin
+        walk_slot_q <= walk_slot_q + 1'b1;
+      end
     end
   end
 

@@ -26,7 +26,6 @@ module dv_vq_cover (
       bins param = {3'd2};
       bins rows = {3'd3};
       bins quant_col = {3'd4};
-      bins factor = {3'd5};
     }
   endgroup
 
