@@ -4,40 +4,50 @@ module dv_vq_checker
   import dv_pkg::*;
   import dv_vq_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       cmd_valid,
-    input logic                       cmd_ready,
-    input logic                       done_valid,
-    input logic                       abort,
-    input logic                       idle,
-    input logic        [RD_PORTS-1:0] rd_valid,
-    input logic        [RD_PORTS-1:0] rd_ready,
-    input dv_spm_req_t                rd_req           [RD_PORTS],
-    input dv_spm_rsp_t                rd_rsp           [RD_PORTS],
-    input logic        [RD_PORTS-1:0] ret_in_ready,
-    input logic        [RD_PORTS-1:0] rd_room,
-    input logic        [WR_PORTS-1:0] wr_valid,
-    input logic        [WR_PORTS-1:0] wr_ready,
-    input dv_spm_req_t                wr_req           [WR_PORTS],
-    input dv_spm_rsp_t                wr_rsp           [WR_PORTS],
-    input logic        [WR_CNT_W-1:0] wr_pending,
-    input logic                       wr_room,
-    input dv_vq_out_t                 dp_out,
-    input dv_vq_out_t                 quant_out,
-    input dv_vq_out_t                 vec_out,
-    input logic                       quant_empty,
-    input logic                       vec_empty,
-    input logic                       quant_block_load,
-    input logic                       quant_block_valid,
-    input logic                       quant_block_phase,
-    input logic                       pack_pend_emit,
-    input logic                       pack_fill_emit,
-    input logic                       col_fill,
-    input logic                       col_fill_ready,
-    input logic                       col_valid,
-    input logic                       col_empty,
-    input logic                       quant_row_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            cmd_valid,
+    input logic                            cmd_ready,
+    input logic                            done_valid,
+    input logic                            abort,
+    input logic                            idle,
+    input logic        [     RD_PORTS-1:0] rd_valid,
+    input logic        [     RD_PORTS-1:0] rd_ready,
+    input dv_spm_req_t                     rd_req            [RD_PORTS],
+    input dv_spm_rsp_t                     rd_rsp            [RD_PORTS],
+    input logic        [     RD_PORTS-1:0] ret_in_ready,
+    input logic        [     RD_PORTS-1:0] rd_room,
+    input logic        [     WR_PORTS-1:0] wr_valid,
+    input logic        [     WR_PORTS-1:0] wr_ready,
+    input dv_spm_req_t                     wr_req            [WR_PORTS],
+    input dv_spm_rsp_t                     wr_rsp            [WR_PORTS],
+    input logic        [     WR_CNT_W-1:0] wr_pending,
+    input logic                            wr_room,
+    input dv_vq_out_t                      dp_out,
+    input dv_vq_out_t                      quant_out,
+    input dv_vq_out_t                      vec_out,
+    input logic                            quant_empty,
+    input logic                            vec_empty,
+    input logic                            quant_block_load,
+    input logic                            quant_block_valid,
+    input logic                            quant_block_phase,
+    input logic                            pack_pend_emit,
+    input logic                            pack_fill_emit,
+    input logic                            col_fill,
+    input logic                            col_fill_ready,
+    input logic                            col_valid,
+    input logic                            col_empty,
+    input logic                            quant_row_valid,
+    input logic        [     RD_PORTS-1:0] group_load,
+    input logic        [     RD_PORTS-1:0] factor_load,
+    input logic        [     RD_PORTS-1:0] tag_in_ready,
+    input logic        [     RD_PORTS-1:0] factor_fill,
+    input logic        [FACTOR_SLOT_W-1:0] factor_fill_slot  [RD_PORTS],
+    input logic        [ FACTOR_SLOTS-1:0] factor_valid,
+    input logic        [ FACTOR_CNT_W-1:0] factor_used,
+    input logic        [ FACTOR_CNT_W-1:0] factor_lead,
+    input logic                            factor_stream_idle,
+    input logic                            seq_busy
 );
 
   // Take no descriptor and report no retirement while aborting
@@ -129,10 +139,42 @@ module dv_vq_checker
   assert property (@(posedge clk) disable iff (!rst_n) quant_row_valid |-> col_empty && !col_valid);
 
 
+  // A port takes a group word or a factor word in one cycle, never both, and its tag queue
+  // always has room
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_factor
+    a_one_load :
+    assert property (@(posedge clk) disable iff (!rst_n) !(group_load[p] && factor_load[p]));
+
+    a_tag_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (group_load[p] || factor_load[p]) |-> tag_in_ready[p]);
+
+    // A factor word lands only in a free slot, and no two land in one slot together
+    a_factor_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        factor_fill[p] |-> !factor_valid[factor_fill_slot[p]]);
+
+    for (genvar q = p + 1; q < RD_PORTS; q++) begin : g_other
+      a_factor_slot_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(factor_fill[p] && factor_fill[q] && (factor_fill_slot[p] == factor_fill_slot[q])));
+    end
+  end
+
+  // Slots held never exceed the buffer, and words read ahead are among them
+  a_factor_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (factor_used <= FACTOR_CNT_W'(FACTOR_SLOTS)) && (factor_lead <= factor_used));
+
+  // A descriptor leaves the sequencer with every factor word read
+  a_factor_stream_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_busy |-> factor_stream_idle);
+
   // Idle means nothing outstanding
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> (wr_pending == '0) && (rd_valid == '0) && (wr_valid == '0) && (&rd_room));
+      idle |-> (wr_pending == '0) && (rd_valid == '0) && (wr_valid == '0) && (&rd_room) &&
+      (factor_used == '0) && (factor_valid == '0));
 
   // Controls are known out of reset
   a_known :
@@ -155,5 +197,14 @@ module dv_vq_checker
 
   c_col_full_rate :
   cover property (@(posedge clk) disable iff (!rst_n) col_valid [* 32]);
+
+  c_factor_fill_many :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(factor_fill) > 1);
+
+  c_abort_factor_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (factor_used != '0));
+
+  c_factor_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) factor_used == FACTOR_CNT_W'(FACTOR_SLOTS));
 
 endmodule
