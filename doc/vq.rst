@@ -366,20 +366,25 @@ Rate
 
 A VEC takes one cycle per row of a 16-column stripe, plus two cycles per
 stripe to read the scale and bias words. With ``rowscale`` the engine reads
-the row factors of each stripe ahead of its rows, on the read ports that the
-source and residual words leave free, so they cost no cycle without a
-residual add. With a residual add every port carries source and residual
-words, and the factors cost one cycle per 32 rows of each stripe, in which
-four factor words are read. A row takes 25 cycles from the datapath's input
-register to its writes (29 with ``rowscale``): four for each multiply, five
-for each add and ten for the activation, which is a polynomial followed by a
-multiply. Every stage takes a new row each cycle. A row without the row
-scale that follows rows with it closely, while they are still in the
-row-scale multiply, takes the 29-cycle path too, so that rows leave in
-order. A QUANT with ``axis`` 0 takes one cycle per 16 elements of the padded
-rows. The engine keeps 16 reads in flight on each read port, so both rates
-hold while the scratchpad grants the engine's ports every cycle and returns
-read data within about 12 cycles.
+the row factors of each stripe ahead of its rows, up to eight factor words
+(64 rows) ahead, on the read ports that the source and residual words leave
+free. A factor read is held back while its bank (see the scratchpad's
+address map) is one that the engine's own reads and writes are about to use,
+because a factor word that wins a bank from a source word delays the row
+stream. A row waits only for a factor word that has not been requested yet,
+and the factors cost no cycle without a residual add. With a residual add
+every port carries source and residual words. A row that needs a factor word
+not yet requested then leaves the ports to four factor reads for one cycle,
+which is one cycle per 32 rows of each stripe. A row takes 25 cycles from
+the datapath's input register to its writes (29 with ``rowscale``): four for
+each multiply, five for each add and ten for the activation, which is a
+polynomial followed by a multiply. Every stage takes a new row each cycle. A
+row without the row scale that follows rows with it closely, while they are
+still in the row-scale multiply, takes the 29-cycle path too, so that rows
+leave in order. A QUANT with ``axis`` 0 takes one cycle per 16 elements of
+the padded rows. The engine keeps 16 reads in flight on each read port, so
+both rates hold while the scratchpad grants the engine's ports every cycle
+and returns read data within about 12 cycles.
 
 A QUANT with ``axis`` 1 reads the source in tiles of 32 rows by 8 columns
 (one word per row), two rows per cycle on two read ports, into one of two
