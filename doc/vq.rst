@@ -428,8 +428,8 @@ QUANT 64 x 256 to E4M3, ``axis`` 1          1,072  1,024
 QUANT 256 x 64 to E3M2, ``axis`` 1          1,072  1,024
 QUANT 512 x 32 to E4M3, ``axis`` 1          1,074  1,024
 VEC 64 x 128 with scale, bias and residual  567    528
-VEC 64 x 128 with scale, bias, ``rowscale`` 570    528
-As above, with a residual add               588    544
+VEC 64 x 128 with scale, bias, ``rowscale`` 572    528
+As above, with a residual add               587    544
 16 QUANTs of 4 x 64 to E4M3                 305    256
 16 VECs of 16 x 16 with residual            318    256
 8 QUANTs and 8 VECs as above, in turn       417    256
