@@ -178,7 +178,7 @@ $(eval $(call top_module_test,top_error_retire_races,retire_races,176,0,test_top
 
 # Result store errors swept across the next array take, its first row, the
 # failing descriptor's last row and the retire queue, in five parts that run
-# side by side; each part runs every fifth window of the sweep
+# side by side. Each part runs every fifth window of the sweep.
 $(foreach part,0 1 2 3 4,$(eval $(call top_module_test,top_store_error_sweep_$(part),store_error_sweep,162,1,test_top_store_error_sweep)) \
   $(eval top_store_error_sweep_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=5))
 top_store_error_sweep_TIMEOUT := 600
