@@ -552,3 +552,29 @@ findings. The rows after them are faults found while the feature was built.
        enabled, as the model does.
      - ``cmd_softmax_decode``, ``cmd_all``
      - Runs
+   * - 42
+     - A row-scaled VEC of 256 x 64 without a residual add took 8 cycles
+       more than the same VEC without the row scale, 4 more than its
+       deeper pipeline, because a factor word read in the same group as a
+       source row held that row at the head of the queue when it lost its
+       bank, and a factor read that won a bank filled the source port's
+       queue.
+     - Medium
+     - The factors of each stripe are read up to eight words ahead on the
+       ports the current group leaves free, tagged per port into an
+       eight-word buffer, and held back from banks the engine's own words
+       are about to use.
+     - ``softmax_rate_vec``, ``vq_rowscale_throughput``, the VQ checker's
+       factor tag and slot assertions
+     - Runs
+   * - 43
+     - The first full-size synthesis with the softmax stage missed 2.5 ns by
+       140.2 ps in the score's shift and rounding increment, by 96.9 ps in
+       the scale constant's normalization and by 129.4 ps in a row-end
+       adder's exponent compare.
+     - Medium
+     - The score and the scale constant take one more stage each, and the
+       adder aligns both operands in place so that the compare runs beside
+       the shifts.
+     - ``make synth``, the ``smx_*`` and ``vq_softmax_*`` tests
+     - Runs; ``make synth`` outside CI
