@@ -143,8 +143,28 @@ def faults(code):
     return found
 
 
-def candidates(paths):
-    """Yield (path, line number, text, faults) for every line that can take a fault."""
+def parse_ranges(specs):
+    """Return {path: set of line numbers} from FILE:FIRST-LAST,LINE arguments."""
+    ranges = {}
+    for spec in specs:
+        path, separator, listing = spec.rpartition(":")
+        if not separator or not path:
+            raise SystemExit(f"draw: --lines {spec}: expected FILE:FIRST-LAST,LINE")
+        numbers = ranges.setdefault(path, set())
+        for part in listing.split(","):
+            first, _, last = part.partition("-")
+            if not first.isdigit() or (last and not last.isdigit()):
+                raise SystemExit(f"draw: --lines {spec}: '{part}' is not a line or a range")
+            numbers.update(range(int(first), int(last or first) + 1))
+    return ranges
+
+
+def candidates(paths, ranges=None):
+    """Yield (path, line number, text, faults) for every line that can take a fault.
+
+    A file named in ranges gives only the lines listed there.
+    """
+    ranges = ranges or {}
     for path in paths:
         in_block_comment = False
         for number, text in enumerate(Path(path).read_text().splitlines(), 1):
@@ -162,6 +182,8 @@ def candidates(paths):
             if SCOPE_ONLY.match(code) or PORT_CONNECTION.match(code):
                 continue
             if RESET_BRANCH.match(code) or LINT_SINK.match(code):
+                continue
+            if path in ranges and number not in ranges[path]:
                 continue
             found = faults(code)
             if found:
@@ -215,6 +237,8 @@ def main():
     source = parser.add_mutually_exclusive_group(required=True)
     source.add_argument("--random-source", help="file of random bytes for shuf")
     source.add_argument("--seed", help="word from which the random source is made")
+    parser.add_argument("--lines", action="append", default=[], metavar="FILE:FIRST-LAST,LINE",
+                        help="draw from these lines of FILE only; FILE must also be given")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, keep the table")
     args = parser.parse_args()
 
@@ -227,9 +251,14 @@ def main():
         Path("build/mutants").mkdir(parents=True, exist_ok=True)
         random_source = seed_source(args.seed, Path("build/mutants/random_source"))
 
+    ranges = parse_ranges(args.lines)
+    stray = sorted(set(ranges) - set(args.files))
+    if stray:
+        raise SystemExit(f"draw: --lines names files that are not drawn from: {' '.join(stray)}")
+
     # Draw lines
     pool = {}
-    for path, number, text, found in candidates(args.files):
+    for path, number, text, found in candidates(args.files, ranges):
         if (path, str(number)) not in taken:
             pool[f"{path}:{number}"] = (path, number, text, found)
     print(f"draw: {len(pool)} lines can take a fault in {len(args.files)} files")
