@@ -6,7 +6,8 @@ import math
 import numpy as np
 
 from model import encode as enc
-from model.errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_FP_TRAP, ERR_RESERVED, ERR_TRAINING, STATUS_ABORTED
+from model.errors import ERR_ALIGN, ERR_DMA_RD_SLVERR, ERR_FIELD, ERR_FORMAT, ERR_FP_TRAP, ERR_RESERVED, ERR_TRAINING, STATUS_ABORTED
+from model.memory import RESP_SLVERR
 from tb.env import dma_load, dma_store, wait
 
 from smx_jobs import (CANONICAL_NAN, FMT_E3M2, FMT_E4M3, FP32, FORMAT_NAMES, SEM_LOADS, SEM_VQ, AttentionJob, AttentionShape,
@@ -20,6 +21,11 @@ SHORT_LENGTHS = (1, 2, 15, 16, 17, 31, 32, 33, 64, 197, 256)
 LONG_LENGTHS = (1000, 4096)
 SCALE_HEAD_128 = 1.0 / math.sqrt(128.0)
 UNDERFLOW_BAND = (88.0, 103.0)
+MANY_ROW_SHAPES = ((200, 8), (90, 16), (64, 1), (40, 24), (33, 17))
+
+# A read of these bytes fails, and the top-level test gives it a latency that ends in mid-SOFTMAX
+ABORT_READ = 0xC000_0000
+ABORTED_SHAPE = (8, 512)
 
 
 # Score rows
@@ -131,6 +137,48 @@ def subnormal_band(host, rng):
     for name, scores, scale, in_place in tables:
         builder.softmax(name, scores, scale, in_place=in_place, band_checked=True)
     scenario.add_builder("results below 2^-126", builder)
+    return scenario
+
+
+def many_rows(host, rng):
+    """Tables of many short rows, whose statistics pass runs ahead of the output pass, to FP32 and E4M3."""
+    scenario = Scenario(host, rng)
+    runs = []
+    for rows, cols in MANY_ROW_SHAPES:
+        scale = float(rng.choice([1.0, 0.125, SCALE_HEAD_128]))
+        scores = (rng.normal(0, 4, (rows, cols)) / scale).astype(np.float32)
+        runs.append(dict(label=f"{rows} rows of {cols} scores", scores=scores, scale=scale))
+    scores = rng.normal(0, 3, (120, 12)).astype(np.float32)
+    runs.append(dict(label="120 rows of 12 scores to E4M3", scores=scores, scale=0.5, fmt=FMT_E4M3))
+    add_runs(scenario, "many short rows", runs)
+    return scenario
+
+
+# Aborts
+
+
+def aborted(host, rng):
+    """A job whose extra load fails while its SOFTMAX runs, then two clean jobs.
+
+    The failing load signals no semaphore, so the SOFTMAX starts once the
+    other loads are in and the job aborts with the load's error.
+    """
+    scenario = Scenario(host, rng)
+    host.fail_reads(ABORT_READ, ABORT_READ + 64, RESP_SLVERR)
+    builder = scenario.builder()
+    scores = rng.normal(0, 3, ABORTED_SHAPE).astype(np.float32)
+    builder.softmax("SOFTMAX cut short by a read error", scores, 0.25, in_place=True)
+    loads = len(builder.loads)
+    body = builder.body()
+    body.insert(loads, dma_load(ABORT_READ, builder.spm.take(64), 64))
+    scenario.add("read error in mid-SOFTMAX", body, status=STATUS_ABORTED, error=ERR_DMA_RD_SLVERR, index=1 + loads)
+
+    # Check that the next jobs run clean, one of them in place over the aborted rows
+    for number in range(2):
+        builder = scenario.builder()
+        scores = rng.normal(0, 3, (6, 100)).astype(np.float32)
+        builder.softmax(f"clean SOFTMAX {number} after the abort", scores, 0.5, in_place=number == 0)
+        scenario.add_builder(f"clean job {number} after the abort", builder, flags=0)
     return scenario
 
 

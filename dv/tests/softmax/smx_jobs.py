@@ -463,22 +463,23 @@ class Allocator:
 class Host:
     """Where a test's inputs are placed and its results read: the block's AXI memory, or the model's alone."""
 
-    def __init__(self, model, load, read, spm_bytes, training):
+    def __init__(self, model, load, read, spm_bytes, training, fail_reads=None):
         self.model = model
         self.load = load
         self.read = read
         self.spm_bytes = spm_bytes
         self.training = training
+        self.fail_reads = fail_reads
 
     @classmethod
     def for_env(cls, env, model):
         return cls(model, lambda addr, data: env.load(model, addr, data), lambda addr, count: env.mem.read(addr, count), env.spm_bytes,
-                   bool(env.training))
+                   bool(env.training), lambda lo, hi, resp: env.add_error(model, lo, hi, resp, on_write=False))
 
     @classmethod
     def for_model(cls, model):
         return cls(model, lambda addr, data: model.mem.write(addr, bytes(data)), lambda addr, count: model.mem.read(addr, count),
-                   model.spm_bytes, model.training)
+                   model.spm_bytes, model.training, lambda lo, hi, resp: model.mem.add_error(lo, hi, resp, True, False))
 
 
 class JobBuilder:

@@ -40,16 +40,19 @@ endef
 $(eval $(call softmax_reduced_test,softmax_rows_short,single_rows_short,401,0))
 $(eval $(call softmax_reduced_test,softmax_rows_long,single_rows_long,402,0))
 $(eval $(call softmax_reduced_test,softmax_rows_subnormal,rows_subnormal,410,0))
+$(eval $(call softmax_reduced_test,softmax_rows_many,rows_many,414,0))
 
 # Tiled attention against float64 attention on the dequantized operands
 $(eval $(call softmax_reduced_test,softmax_attention_open,attention_open,403,0))
 $(eval $(call softmax_reduced_test,softmax_attention_masked,attention_masked,404,0))
 
-# Special values, flags, traps, MX results, legality, chains under memory timings, stochastic rounding
+# Special values, flags, traps, MX results, legality, chains under memory timings, stochastic rounding,
+# a read error in mid-SOFTMAX
 $(eval $(call softmax_reduced_test,softmax_specials,specials,405,0))
 $(eval $(call softmax_reduced_test,softmax_rejects,rejects,406,0))
 $(eval $(call softmax_reduced_test,softmax_chain_timing,chain_timing,407,0))
 $(eval $(call softmax_reduced_test,softmax_stochastic,stochastic,408,1))
+$(eval $(call softmax_reduced_test,softmax_abort,abort,415,0))
 
 # Rates of SOFTMAX and of the VEC row scale
 define softmax_rate_test

@@ -4,9 +4,11 @@ import time
 
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge
 
 from tb.axi_memory import MemoryConfig
 from tb.env import ERR_VALID, IRQ_ALL, Env, TestFailure
+from tb.sem_monitor import find_instance
 
 import smx_cases
 from smx_jobs import Host
@@ -17,6 +19,9 @@ SETTINGS = {
     "specials": MemoryConfig.stalls(0.2, read_latency=60, read_jitter=20, write_latency=20, in_order=False),
     "rejects": MemoryConfig.stalls(0.1, read_latency=20, write_latency=10),
 }
+
+# Latency of the failing read, so that its error arrives while the SOFTMAX runs
+ABORT_READ_LATENCY = 700
 
 # Memory timings of the SOFTMAX and VEC chains beside a GEMM and DMA traffic
 CHAIN_TIMINGS = (
@@ -87,6 +92,52 @@ async def rows_subnormal(dut):
     """Rows whose results fall from 2^-130 to 2^-126, held to the absolute limit of 2^-149 there too."""
     env, model, host, rng = await start(dut, "rows")
     await run_and_judge(env, smx_cases.subnormal_band(host, rng), "results below 2^-126")
+
+
+@cocotb.test()
+async def rows_many(dut):
+    """Tables of up to 200 rows of 1 to 24 scores, whose statistics pass waits for free entries, FP32 and E4M3 results."""
+    env, model, host, rng = await start(dut, "rows")
+    scenario = smx_cases.many_rows(host, rng)
+    await run_and_judge(env, scenario, "many short rows")
+    report_rows(env.log, scenario)
+
+
+class AbortWatch:
+    """Cycles in which an abort reaches the softmax stage while it is busy."""
+
+    def __init__(self, env):
+        self.env = env
+        self.checker = find_instance(env.dut, "u_dv_smx_checker")
+        if self.checker is None:
+            raise TestFailure("softmax checker not found, so the abort cannot be timed")
+        self.cycles = []
+        self.busy_from = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            busy = int(self.checker.busy.value)
+            if busy and self.busy_from is None:
+                self.busy_from = self.env.cycle()
+            if int(self.checker.abort.value) and busy:
+                self.cycles.append(self.env.cycle())
+
+
+@cocotb.test()
+async def abort(dut):
+    """A read error aborts a job in mid-SOFTMAX, and the jobs after it match the model and float64."""
+    env, model, host, rng = await start(dut, "rows")
+    env.mem.add_latency(smx_cases.ABORT_READ, smx_cases.ABORT_READ + 64, read=ABORT_READ_LATENCY)
+    watch = AbortWatch(env)
+    scenario = smx_cases.aborted(host, rng)
+    await run_and_judge(env, scenario, "read error in mid-SOFTMAX")
+    watch.task.cancel()
+    if not watch.cycles:
+        raise TestFailure("the read error did not reach the softmax stage while it was busy")
+    env.log.info("the abort reached the softmax stage %d cycles after it took the SOFTMAX, and the clean jobs after it match",
+                 watch.cycles[0] - watch.busy_from)
 
 
 async def attention(dut, part):

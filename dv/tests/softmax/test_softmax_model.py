@@ -60,6 +60,17 @@ def test_specials():
     run_scenario(smx_cases.specials(model_host(), np.random.default_rng(31)), "specials")
 
 
+def test_many_rows():
+    scenario = smx_cases.many_rows(model_host(), np.random.default_rng(14))
+    run_scenario(scenario, "many short rows")
+    report_runs(scenario)
+
+
+def test_aborted():
+    """The job with the failing load aborts with its error and index, and the jobs after it pass their checks."""
+    run_scenario(smx_cases.aborted(model_host(), np.random.default_rng(35)), "read error in mid-SOFTMAX")
+
+
 def test_chain():
     run_scenario(smx_cases.chain(model_host(), np.random.default_rng(32), count=3), "chains")
 
