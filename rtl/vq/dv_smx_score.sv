@@ -57,7 +57,7 @@ module dv_smx_score
   logic          [ HALF_W-1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [ HALF_W-1:0] half;
-  logic          [ HALF_W-1:0] half_s3;
+  logic          [ HALF_W-1:0] flip_s3;
   logic                        sat_s3;
   dv_smx_score_t               score;
 
@@ -140,21 +140,22 @@ module dv_smx_score
     end
   end
 
-  // Shift the doubled score into place. The increment is left to the next stage, because the
-  // shift and the increment together miss the clock.
+  // Shift the doubled score into place and complement it when negative. The increment is left
+  // to the next stage, because the shift and the increment together miss the clock, and the
+  // sign is applied here because the increment alone fills that stage.
   assign shifted = prod_s2 >> shift_q[1];
   assign half = zero_q[1] ? '0 : shifted[HALF_W-1:0];
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      half_s3 <= half;
+      flip_s3 <= half ^ {HALF_W{sign_q[1]}};
       sat_s3  <= sat_q[1] || half[HALF_W-1] || (half[Y_W-1:0] == '1);
     end
   end
 
-  // Round half away from zero and apply the sign in one increment. With m the score doubled
+  // Round half away from zero and finish the sign in one increment. With m the score doubled
   // and floored, the magnitude is (m + 1) / 2 and its negative is (-m) / 2, both floored.
-  assign rounded = (half_s3 ^ {HALF_W{sign_q[2]}}) + HALF_W'(1);
+  assign rounded = flip_s3 + HALF_W'(1);
 
   always_comb begin
     score.cls = class_q[2];
