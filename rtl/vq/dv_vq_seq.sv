@@ -47,6 +47,7 @@ module dv_vq_seq
   dv_desc_vec_t                         cmd_vec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 seq_accept;
+  logic             [             15:0] cmd_cols;
   logic                                 seq_step;
   logic                                 seq_desc_first_q;
 
@@ -88,9 +89,10 @@ module dv_vq_seq
   logic                                 walk_row_last;
   logic                                 walk_blk_last;
   logic             [             16:0] walk_left;
-  logic             [             16:0] walk_elem;
+  logic             [             16:0] walk_left_q;
   logic             [        LANES-1:0] walk_lanes;
   logic                                 walk_hi_word;
+  logic             [             16:0] walk_left_next;
   logic                                 walk_stripe_last;
   logic                                 walk_has_param;
   logic                                 walk_window_first;
@@ -130,6 +132,7 @@ module dv_vq_seq
   assign cmd_vec = dv_desc_vec_t'(cmd.desc);
   assign col_quant = TRAINING && (cmd_quant.hdr.opcode == OP_QUANT) && (cmd_quant.axis == AXIS_COL);
   assign col_start = seq_accept && col_quant;
+  assign cmd_cols = (cmd_quant.hdr.opcode == OP_QUANT) ? cmd_quant.cols : cmd_vec.cols;
 
   // Column-axis walk, built only for training
   if (TRAINING) begin : g_col
@@ -159,10 +162,9 @@ module dv_vq_seq
   assign seq_accept = cmd_valid && cmd_ready;
   assign busy = (seq_state_q != SEQ_IDLE);
 
-  // Elements left from the current group position
-  assign walk_elem = (seq_state_q == SEQ_QUANT) ?
-      {1'b0, walk_blk_q, walk_half_q, 4'd0} : {1'b0, walk_col_q};
-  assign walk_left = (walk_elem >= {1'b0, desc_cols_q}) ? '0 : ({1'b0, desc_cols_q} - walk_elem);
+  // Elements left from the current group position, stepped down with the walk, because a
+  // subtraction here misses the clock on its way through the port claims into the factor reads
+  assign walk_left = walk_left_q;
   assign walk_hi_word = (walk_left > 17'd8);
 
   always_comb begin
@@ -171,6 +173,9 @@ module dv_vq_seq
       walk_lanes[l] = (walk_left > 17'(l));
     end
   end
+
+  // Step the count one group on
+  assign walk_left_next = (walk_left_q > 17'd16) ? (walk_left_q - 17'd16) : '0;
 
   assign walk_row_last = (walk_row_q == desc_rows_q - 16'd1);
   assign walk_blk_last = (walk_blk_q == desc_last_blk_q);
@@ -369,6 +374,7 @@ module dv_vq_seq
       walk_res_row_q   <= '0;
       walk_scale_row_q <= '0;
       walk_src_ptr_q   <= '0;
+      walk_left_q      <= '0;
     end else if (abort) begin
       seq_state_q      <= SEQ_IDLE;
       seq_desc_first_q <= 1'b0;
@@ -378,6 +384,7 @@ module dv_vq_seq
       walk_blk_q       <= '0;
       walk_half_q      <= 1'b0;
       walk_col_q       <= '0;
+      walk_left_q      <= {1'b0, cmd_cols};
       if (col_quant) begin
         seq_state_q <= SEQ_QCOL;
       end else if (cmd_quant.hdr.opcode == OP_QUANT) begin
@@ -405,10 +412,12 @@ module dv_vq_seq
         SEQ_QUANT: begin
           walk_half_q    <= !walk_half_q;
           walk_src_ptr_q <= walk_src_ptr_q + SPM_WADDR_W'(2);
+          walk_left_q    <= walk_left_next;
           if (walk_half_q) begin
             walk_blk_q <= walk_blk_q + 1'b1;
             if (walk_blk_last) begin
               walk_blk_q       <= '0;
+              walk_left_q      <= {1'b0, desc_cols_q};
               walk_row_q       <= walk_row_q + 1'b1;
               walk_src_row_q   <= walk_src_row_q + desc_src_pitch_q;
               walk_src_ptr_q   <= walk_src_row_q + desc_src_pitch_q;
@@ -436,6 +445,7 @@ module dv_vq_seq
           if (walk_row_last) begin
             walk_row_q     <= '0;
             walk_col_q     <= walk_col_q + 16'd16;
+            walk_left_q    <= walk_left_next;
             walk_src_row_q <= desc_src_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
             walk_dst_row_q <= desc_dst_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
             walk_res_row_q <= desc_res_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
