@@ -253,10 +253,12 @@ The absolute limit below 2^-126 is not met just under 2^-126. The relative
 error of ``d'``, ``recip`` and the final rounding together (about 2^-21 at
 best with three FP32 roundings, and up to the 2^-17.6 above) is an absolute
 error of more than 2^-149 for results above about 2^-130. The model measures
-up to 1.85 x 2^-149 there. Any arithmetic that keeps ``d'`` and ``recip`` in
-FP32 misses this limit, so it is listed as a known issue
-(``model_softmax_subnormal``). Results below about 2^-130, and every power
-of two without ``norm`` below 2^-126 but the rounded ones, stay within it.
+up to 1.85 x 2^-149 there for normalized results, and up to 1.03 x 2^-149
+for powers of two without ``norm``, whose own error of 2^-22.85 adds to
+the rounding to the subnormal grid. Any arithmetic that keeps ``d'`` and
+``recip`` in FP32 misses this limit, so it is listed as a known issue
+(``model_softmax_subnormal``, ``softmax_model_subnormal`` and
+``softmax_rows_subnormal``). Results below about 2^-130 stay within it.
 
 For a tiled attention job the error of ``O`` against float64 attention on
 the dequantized ``Q``, ``K`` and ``V`` comes mostly from the MXFP8 ``P``.
