@@ -78,7 +78,9 @@ poppy_check_cocotb =
 # configuration once
 verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE) $(VERILATOR_CXX_OPT) \
   $(VERILATOR_OUTPUT_GROUPS)
-verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(shell printf '%s' '$(strip $(verilator_key))' | md5sum | cut -c1-12)
+# Hash a test's key once per make, because its scripts name the folder three times
+verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(call cached,verilator_dir_$1,printf '%s' '$(strip $(verilator_key))' \
+  | md5sum | cut -c1-12)
 verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
   -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 --output-groups $(VERILATOR_OUTPUT_GROUPS) \
