@@ -6,7 +6,12 @@ SHELL := /bin/bash
 
 BUILD := build
 JOBS ?= $(shell nproc)
-PYTHON ?= python3
+# Name the interpreter that python3 starts, found once and passed to every
+# sub-make, because a version manager's python3 on PATH is a script that costs
+# more CPU time than the test runner itself at each of several hundred calls
+ifndef PYTHON
+export PYTHON := $(or $(shell python3 -c 'import sys; print(sys.executable)' 2> /dev/null),python3)
+endif
 
 # Simulator and synthesis command lines
 include tools/sim.mk
