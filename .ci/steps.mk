@@ -18,23 +18,20 @@ echo $$? > $(LOG)/$1.status; \
 echo $$(($$(date +%s) - begin)) > $(LOG)/$1.seconds
 endef
 
-# Start the lint, test, elab and mutant chain first, then the coverage
-# regression and the proofs, which fill the slots that the chain leaves idle
-.PHONY: all lint test elab mutants coverage formal
-all: mutants coverage formal
-
-lint:
-	$(call run_step,lint,--output-sync=target,show)
-
-test: lint
-	$(call run_step,test,--output-sync=target,show)
-
-elab: test
-	$(call run_step,elab,--output-sync=target,show)
+# Run the lint, test, elab and mutant steps one after the other in one job,
+# so that each step starts at once in the slot that the step before it leaves.
+# As separate targets, each would wait for a free slot of the pool, which the
+# coverage regression holds, and on two cores it could wait for minutes. The
+# coverage regression and the proofs fill the slots that the chain leaves idle.
+.PHONY: all chain coverage formal
+all: chain coverage formal
 
 # The mutants take the unmutated results of their tests from the test step,
 # which ran on this same tree
-mutants: elab
+chain:
+	$(call run_step,lint,--output-sync=target,show)
+	$(call run_step,test,--output-sync=target,show)
+	$(call run_step,elab,--output-sync=target,show)
 	$(call run_step,mutants,MUTANTS_BASELINE=build/test JOBS=$(MUTANT_JOBS),show)
 
 coverage:
