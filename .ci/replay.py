@@ -184,7 +184,8 @@ class Make:
         self.start = self.end = None
 
     def ready(self, item):
-        return self.state[item.name] == "pending" and all(self.state[d] == "done" for d in self.deps.get(item.name, ()))
+        deps = self.deps.get(item.name, ())
+        return self.state[item.name] == "pending" and all(self.state[name] == "done" for name in deps)
 
     def finished(self):
         return all(state == "done" for state in self.state.values())
@@ -248,16 +249,19 @@ class Replay:
             return
         make.state[item.name] = "done"
         make.running -= 1
+        blocked = make.blocked is not None
         if make.running > 0:
             self.release(make)
-        if make.blocked is not None:
-            if make.running == 0:
-                self.queue.remove(make)
-                blocked, make.blocked = make.blocked, None
-                self.launch(make, blocked)
-                make.cursor += 1
-                self.scan(make)
-        else:
+
+        # A make that waits for a token takes its own slot once it has no job
+        # left, and a make that waits for a job walks its items again
+        if blocked and make.blocked is not None and make.running == 0:
+            self.queue.remove(make)
+            item, make.blocked = make.blocked, None
+            self.launch(make, item)
+            make.cursor += 1
+            self.scan(make)
+        elif not blocked:
             make.cursor = 0
             self.scan(make)
 
@@ -310,7 +314,8 @@ def build_run(args, plan, figures, slots):
     mutant_jobs = slots if args.mutant_jobs is None else args.mutant_jobs
 
     # Lint and elaboration
-    lint_jobs = [Job(f"lint-{unit}", figures["lint"][unit] + SLANG_CPU.get(unit, SLANG_UNIT_CPU)) for unit in plan["LINT"]]
+    lint_jobs = [Job(f"lint-{unit}", figures["lint"][unit] + SLANG_CPU.get(unit, SLANG_UNIT_CPU))
+                 for unit in plan["LINT"]]
     lint = Make("lint", lint_jobs + [Job("lint-end", 0.0)], {"lint-end": [job.name for job in lint_jobs]})
     elab_jobs = [Job(f"elab-{unit}", ELAB_CPU.get(unit, ELAB_UNIT_CPU)) for unit in plan["LINT"]]
     elab = Make("elab", elab_jobs + [Job("elab-end", 0.0)], {"elab-end": [job.name for job in elab_jobs]})
