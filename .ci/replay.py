@@ -368,7 +368,7 @@ def total_cpu(make):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--ci", default="/work/ci-final", help="clone whose build/ holds a full CI run")
+    parser.add_argument("--ci", default=".", help="clone whose build/ holds the logs of a full CI run")
     parser.add_argument("--slots", type=int, nargs="+", default=[2, 8])
     parser.add_argument("--cores", type=int, help="cores that share the jobs (default one per slot)")
     parser.add_argument("--layout", default="chain", choices=["chain", "steps"],
