@@ -163,7 +163,7 @@ $(addprefix test-,$(TESTS)): test-%:
 
 # Run one test for the summary, which decides the outcome
 $(addprefix test-run-,$(TESTS)): test-run-%:
-	@$(call sim_test,$*) --no-fail
+	@$(call sim_test,$*) --no-fail $(if $(filter $*,$(COVERAGE_PREBUILT)),--prebuilt)
 
 # Start the longest tests first, so that a parallel run does not end on one
 # of them started last. The list holds every test that took 40 s of CPU time
@@ -248,8 +248,12 @@ COVERAGE_ORDER := $(foreach t,$(COVERAGE_LONGEST),$(filter $t,$(COVERAGE_TESTS))
 $(addprefix coverage-build-,$(COVERAGE_BUILDERS)): coverage-build-%:
 	@$(call sim_test,$*) --build-only
 
+# A test of the coverage run skips the build, which its builder has run
+# ahead of it, because the check that the model is up to date costs about
+# 0.2 s of CPU time in every test
 ifeq ($(SIM_COVERAGE),1)
 $(foreach t,$(COVERAGE_TESTS),$(eval test-run-$t: coverage-build-$(coverage_builder_$(call coverage_model,$t))))
+COVERAGE_PREBUILT := $(COVERAGE_TESTS)
 endif
 
 # The summary follows in the coverage target, so that it also names the tests

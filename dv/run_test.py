@@ -165,11 +165,16 @@ def build(args, out, cpu):
     complaint = check_fields(args)
     if complaint:
         return "ERROR", complaint, None
-    for stale in ("results.xml", "sim.status", "sim.log", "build.log"):
+    for stale in ("results.xml", "sim.status", "sim.log"):
         (out / stale).unlink(missing_ok=True)
     for script in ("build.sh", "run.sh"):
         if not (out / script).read_text().strip():
             return "ERROR", f"no {script} for this kind and simulator", None
+
+    # Keep the log of the build that make ran ahead
+    if args.prebuilt:
+        return None, "", None
+    build_log.unlink(missing_ok=True)
     code, cpu.build = run_script(out / "build.sh", build_log, args.build_timeout)
     if code is None:
         return "TIMEOUT", f"build passed the {args.build_timeout:g} s limit after {cpu.build:.1f} s of cpu", build_log
@@ -350,6 +355,7 @@ def main():
     run.add_argument("--known", default="")
     run.add_argument("--no-fail", action="store_true", help="exit 0 whatever the result")
     run.add_argument("--build-only", action="store_true", help="build the test and write no result")
+    run.add_argument("--prebuilt", action="store_true", help="skip the build, which make has run ahead")
     run.set_defaults(handler=command_run)
 
     summary = commands.add_parser("summary", help="summarize written results")
