@@ -6,7 +6,12 @@ SHELL := /bin/bash
 
 BUILD := build
 JOBS ?= $(shell nproc)
-PYTHON ?= python3
+# Name the interpreter that python3 starts, found once and passed to every
+# sub-make, because a version manager's python3 on PATH is a script that costs
+# more CPU time than the test runner itself at each of several hundred calls
+ifndef PYTHON
+export PYTHON := $(or $(shell python3 -c 'import sys; print(sys.executable)' 2> /dev/null),python3)
+endif
 
 # Simulator and synthesis command lines
 include tools/sim.mk
@@ -158,15 +163,16 @@ $(addprefix test-,$(TESTS)): test-%:
 
 # Run one test for the summary, which decides the outcome
 $(addprefix test-run-,$(TESTS)): test-run-%:
-	@$(call sim_test,$*) --no-fail
+	@$(call sim_test,$*) --no-fail $(if $(filter $*,$(COVERAGE_PREBUILT)),--prebuilt)
 
 # Start the longest tests first, so that a parallel run does not end on one
-# of them started last. The list holds those that took longest, by CPU time,
-# and a pattern takes every part of a split test.
-TESTS_FIRST := array_transpose_rate top_store_error_sweep% array_out_mem_rate_% top_vq_abort_% \
-  top_vq_largest top_perf_tiled top_dma_under_gemm top_dma_error_take top_training_focus_% \
-  top_random_shipped top_perf top_dwconv array_tile_sweep_% top_error_store_races array_small top_shipped_bf16 \
-  top_bf16_conv top_overlap_inference top_transpose
+# of them started last. The list holds every test that took 40 s of CPU time
+# or more, longest first, and a pattern takes every part of a split test.
+TESTS_FIRST := array_transpose_rate top_perf_tiled top_dma_under_gemm array_out_mem_rate_% \
+  top_store_error_sweep% top_dma_error_take top_vq_largest top_training_focus_% top_vq_abort_% top_perf \
+  top_error_store_races top_random_shipped model array_tile_sweep_% softmax_rate_% top_transpose top_dwconv \
+  array_rate softmax_rows_long array_small top_shipped_bf16 vq_softmax_throughput top_bf16_conv \
+  top_transpose_rate top_conv_out_mem
 TESTS_ORDERED = $(foreach t,$(TESTS_FIRST),$(filter $t,$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test: $(addprefix test-run-,$(TESTS_ORDERED))
@@ -242,8 +248,12 @@ COVERAGE_ORDER := $(foreach t,$(COVERAGE_LONGEST),$(filter $t,$(COVERAGE_TESTS))
 $(addprefix coverage-build-,$(COVERAGE_BUILDERS)): coverage-build-%:
 	@$(call sim_test,$*) --build-only
 
+# A test of the coverage run skips the build, which its builder has run
+# ahead of it, because the check that the model is up to date costs about
+# 0.2 s of CPU time in every test
 ifeq ($(SIM_COVERAGE),1)
 $(foreach t,$(COVERAGE_TESTS),$(eval test-run-$t: coverage-build-$(coverage_builder_$(call coverage_model,$t))))
+COVERAGE_PREBUILT := $(COVERAGE_TESTS)
 endif
 
 # The summary follows in the coverage target, so that it also names the tests
