@@ -62,13 +62,17 @@ poppy_common = $(call test_sources,$1) --top $($1_TOP) --timescale $(TIMESCALE) 
 poppy_random_init = $(if $($1_RANDOM_INIT),--two-state=random:$(call test_seed,$1) \
   --two-state-module $($1_RANDOM_INIT))
 
+# A mutant run ends at its first error, which already decides it
+SIM_FIRST_ERROR ?= 0
+poppy_first_error = $(if $(filter 1,$(SIM_FIRST_ERROR)),--stop-after-errors 1)
+
 poppy_build_sv = poppy sim --lint-only $(poppy_common)
-poppy_run_sv = poppy sim $(poppy_common) $(poppy_random_init) --seed $(call test_seed,$1) \
+poppy_run_sv = poppy sim $(poppy_common) $(poppy_random_init) $(poppy_first_error) --seed $(call test_seed,$1) \
   --status $(call test_out,$1)/sim.status --status-ended $($1_PLUSARGS)
 poppy_check_sv = grep -q '^finish' $(call test_out,$1)/sim.status
 
 poppy_build_cocotb = poppy sim --lint-only $(poppy_common)
-poppy_run_cocotb = $(cocotb_env) poppy sim $(poppy_common) $(poppy_random_init) \
+poppy_run_cocotb = $(cocotb_env) poppy sim $(poppy_common) $(poppy_random_init) $(poppy_first_error) \
   --seed $(call test_seed,$1) -vpi $(POPPY_VPI) $($1_PLUSARGS)
 poppy_check_cocotb =
 
