@@ -181,7 +181,15 @@ MUTANTS_BASELINE ?=
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --known $(KNOWN_ISSUES) --jobs $(JOBS) \
-	  $(if $(MUTANTS_BASELINE),--baseline-from $(MUTANTS_BASELINE))
+	  --work $(BUILD)/mutants $(if $(MUTANTS_BASELINE),--baseline-from $(MUTANTS_BASELINE))
+
+# Print the values that the test command lines look up once in a make run,
+# as make settings. The runner passes them to the make of every copy, which
+# would otherwise look them up again for each mutant.
+.PHONY: mutants-lookups
+mutants-lookups:
+	@printf '%s\n' $(if $(foreach t,$(TESTS),$(call sim_script,$t,build)$(call sim_script,$t,run)),) \
+	  $(foreach v,$(filter _cached_%,$(.VARIABLES)),'$v=$($v)')
 # ---------------------------------------------------------------------------
 # Coverage
 

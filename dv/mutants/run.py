@@ -8,11 +8,12 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "enabled"]
-WORK = Path("build/mutants")
 SKIPPED = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
 
 
@@ -61,48 +62,109 @@ def apply(row, root):
     return None
 
 
-def run_test(root, test, timeout):
-    """Run one registered test in a copy; return (status, reason)."""
-    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+def make_env():
+    """Return the environment of a make run of its own, outside the caller's job server."""
+    return {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
+def lookups():
+    """Return make settings of the values that the make of each copy would look up again."""
+    result = subprocess.run(
+        ["make", "-s", "--no-print-directory", "mutants-lookups"],
+        capture_output=True,
+        text=True,
+        stdin=subprocess.DEVNULL,
+        env=make_env(),
+        check=False,
+    )
+    if result.returncode != 0:
+        print("mutants: no looked-up values, so every copy looks them up itself")
+        return []
+    return [line for line in result.stdout.splitlines() if "=" in line]
+
+
+def run_test(root, test, timeout, settings=(), first_failure=False):
+    """Run one registered test in a copy; return (status, reason, CPU seconds)."""
+    env = make_env()
+    settings = list(settings)
+
+    # End the run at its first failed case or simulator error, which decides it
+    if first_failure:
+        env["COCOTB_MAX_FAILURES"] = "1"
+        settings.append("SIM_FIRST_ERROR=1")
+
     log = root / "make.log"
     with log.open("w") as out:
         process = subprocess.Popen(
-            ["make", "-C", str(root), "--no-print-directory", f"test-{test}"],
+            ["make", "-C", str(root), "--no-print-directory", *settings, f"test-{test}"],
             stdout=out,
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             env=env,
             start_new_session=True,
         )
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "TIMEOUT", f"no result within {timeout} s"
+
+        # Reap make here for its own usage, which holds every process it waited for
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(wait_status)
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, wait_status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(wait_status)
+                return "TIMEOUT", f"no result within {timeout} s", usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
+    cpu = usage.ru_utime + usage.ru_stime
     status_file = root / "build" / "test" / test / "status"
     if not status_file.exists():
-        return "ERROR", f"the test wrote no result, see {log}"
+        return "ERROR", f"the test wrote no result, see {log}", cpu
     status, _, reason = status_file.read_text().strip().partition(" ")
-    return status, reason
+    return status, reason, cpu
 
 
-def mutate(row, timeout):
+def failed_cases(root, test):
+    """Return the failed cases of a cocotb run and those left unrun after its first failure."""
+    results = root / "build" / "test" / test / "results.xml"
+    failed, stopped = [], []
+    if not results.exists():
+        return failed, stopped
+    try:
+        cases = list(ET.parse(results).getroot().iter("testcase"))
+    except ET.ParseError:
+        return failed, stopped
+    for case in cases:
+        messages = [(failure.get("message") or "") + (failure.text or "") for failure in case.findall("failure")]
+        if any("RegressionTerminated" in text or "Regression stopped" in text for text in messages):
+            stopped.append(case.get("name"))
+        elif messages or case.find("error") is not None:
+            failed.append(case.get("name"))
+    return failed, stopped
+
+
+def mutate(row, timeout, work, settings):
     """Run one mutant; return (row, outcome, reason)."""
-    root = WORK / row["id"]
+    root = work / row["id"]
     copy_tree(root)
     complaint = apply(row, root)
     if complaint:
         return row, "SURVIVED", f"not applied: {complaint}"
-    status, reason = run_test(root, row["test"], timeout)
+    status, reason, cpu = run_test(root, row["test"], timeout, settings, first_failure=True)
+    reason += f"; cpu {cpu:.1f} s"
     if status == "FAIL":
+        failed, stopped = failed_cases(root, row["test"])
+        if stopped:
+            exit_note = reason.split(";")[0] + "; " if reason.startswith("exited with") else ""
+            reason = f"{exit_note}failed: {' '.join(failed)}, then {len(stopped)} cases not run; cpu {cpu:.1f} s"
         return row, "KILLED", reason
     if status == "PASS":
-        return row, "SURVIVED", f"{row['test']} passed"
+        return row, "SURVIVED", f"{row['test']} passed; cpu {cpu:.1f} s"
     return row, "SURVIVED", f"not a kill: {status} {reason}"
 
 
-def baseline(tests, jobs, timeout, earlier):
+def baseline(tests, jobs, timeout, earlier, work, settings):
     """Return {test: (status, reason)} of each named test without a mutant.
 
     A result of the same tree's test run in the folder earlier is taken as it
@@ -118,12 +180,13 @@ def baseline(tests, jobs, timeout, earlier):
     missing = [test for test in tests if test not in results]
     if not missing:
         return results
-    root = WORK / "baseline"
+    root = work / "baseline"
     copy_tree(root)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_test, root, test, timeout): test for test in missing}
+        futures = {pool.submit(run_test, root, test, timeout, settings): test for test in missing}
         for future in as_completed(futures):
-            results[futures[future]] = future.result()
+            status, reason, cpu = future.result()
+            results[futures[future]] = (status, f"{reason}; cpu {cpu:.1f} s")
     return results
 
 
@@ -134,6 +197,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", nargs="*", help="run these mutant ids only")
+    parser.add_argument("--work", default="build/mutants", help="folder of the copies")
     parser.add_argument("--baseline-from", default="",
                         help="test folder of a run of this tree, whose results stand for the baseline runs")
     args = parser.parse_args()
@@ -166,9 +230,11 @@ def main():
             runnable.append(row)
 
     # Check that each test passes without a mutant
+    work = Path(args.work)
+    settings = lookups()
     tests = sorted({row["test"] for row in runnable})
     print(f"mutants: baseline runs of {len(tests)} tests")
-    clean = baseline(tests, args.jobs, args.timeout, args.baseline_from)
+    clean = baseline(tests, args.jobs, args.timeout, args.baseline_from, work, settings)
     for test in tests:
         status, reason = clean[test]
         print(f"mutants: baseline {test}: {status} {reason}")
@@ -180,7 +246,7 @@ def main():
     for row, outcome, reason in outcomes:
         print(f"{outcome:<8} {row['id']} {row['file']}:{row['line']} ({reason})", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutate, row, args.timeout) for row in runnable]
+        futures = [pool.submit(mutate, row, args.timeout, work, settings) for row in runnable]
         for future in as_completed(futures):
             row, outcome, reason = future.result()
             outcomes.append((row, outcome, reason))
