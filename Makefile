@@ -108,10 +108,21 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call lint_top,$*,$(TOP),$($*_PARAMS),$(TOP_LISTS)); \
 	exit $$status
 
-lint: $(addprefix lint-,$(CHECKED_BUILDS) $(CHECKED_UNITS))
+# Units that the inference build holds whole, each top with its default
+# parameters, and whose packages no other unit imports. The build's lint then
+# reads the same modules with the same parameters, options and waivers and
+# gives the same warnings, so a lint of the unit alone would repeat about
+# three minutes of CPU time for the full-size array. make lint-array still
+# runs it alone.
+LINT_IN_BUILD := array
+LINT_UNITS := $(if $(CHECKED_BUILDS),$(filter-out $(LINT_IN_BUILD),$(CHECKED_UNITS)),$(CHECKED_UNITS))
+LINT_THROUGH_BUILD := $(filter-out $(LINT_UNITS),$(CHECKED_UNITS))
+
+lint: $(addprefix lint-,$(CHECKED_BUILDS) $(LINT_UNITS))
 	@if [ -z "$(CHECKED_BUILDS)$(CHECKED_UNITS)" ]; then echo "lint: nothing to check"; exit 1; fi
 	@$(if $(LOOSE_FOLDERS),echo "lint: $(LOOSE_FOLDERS) hold sources but no <unit>.f file list"; exit 1)
-	@echo "lint: $(words $(CHECKED_BUILDS)) builds and $(words $(CHECKED_UNITS)) units clean"
+	@echo "lint: $(words $(CHECKED_BUILDS)) builds and $(words $(CHECKED_UNITS)) units clean$(if \
+	  $(LINT_THROUGH_BUILD), ($(LINT_THROUGH_BUILD) through the inference build))"
 
 # ---------------------------------------------------------------------------
 # Elaboration
