@@ -25,6 +25,12 @@ VERILATOR_OUTPUT_GROUPS ?= 0
 VERILATOR_TIMEOUT_SCALE ?= 3
 TIMESCALE := 1ns/1ps
 
+# Every test process simulates on one thread and the pool runs one test a
+# core. Poppy's default build threads and OpenBLAS's thread pool, started when
+# NumPy loads, only add CPU time, about 1.3 s and 0.4 s a run.
+POPPY_THREADS := --build-threads 1
+TEST_THREAD_ENV := OPENBLAS_NUM_THREADS=1
+
 # Look a value up once, on first use: $1 name, $2 shell command
 cached = $(if $(filter undefined,$(origin _cached_$1)),$(eval _cached_$1 := $(shell $2)))$(_cached_$1)
 
@@ -53,11 +59,12 @@ env COCOTB_TEST_MODULES=$($1_MODULE) \
   PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) \
   GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' \
   PYTHONPATH=$(call test_python_path,$1) \
+  $(TEST_THREAD_ENV) \
   $($1_ENV)
 endef
 
 # Poppy
-poppy_common = $(call test_sources,$1) --top $($1_TOP) --timescale $(TIMESCALE) \
+poppy_common = $(call test_sources,$1) --top $($1_TOP) --timescale $(TIMESCALE) $(POPPY_THREADS) \
   $(addprefix -G ,$($1_PARAMS)) $(addprefix -D,$($1_DEFINES))
 poppy_random_init = $(if $($1_RANDOM_INIT),--two-state=random:$(call test_seed,$1) \
   --two-state-module $($1_RANDOM_INIT))
@@ -105,7 +112,7 @@ verilator_check_cocotb =
 
 # Python tests run without a simulator
 pytest_build = true
-pytest_run = env PYTHONPATH=$(call test_python_path,$1) PYTHONDONTWRITEBYTECODE=1 $($1_ENV) \
+pytest_run = env PYTHONPATH=$(call test_python_path,$1) PYTHONDONTWRITEBYTECODE=1 $(TEST_THREAD_ENV) $($1_ENV) \
   $(PYTHON) -m pytest -q -p no:cacheprovider \
   --junitxml=$(abspath $(call test_out,$1))/results.xml $($1_FILES)
 pytest_check =
