@@ -2,7 +2,6 @@
 
 from dataclasses import dataclass, replace
 
-import ml_dtypes
 import numpy as np
 
 from model import encode as enc
@@ -183,6 +182,9 @@ class JobGenerator:
         return store
 
     def bf16_codes(self, rows, k):
+        # Import ml-dtypes here, since loading it takes about a second of CPU time and inference streams draw no BF16
+        import ml_dtypes
+
         values = self.rng.standard_normal((rows, k)).astype(np.float32)
         padded = 4 * ceil_div(k, 4)
         codes = self.rng.integers(0, 1 << 16, size=(rows, padded)).astype(np.int64)

@@ -3,7 +3,6 @@
 import math
 from dataclasses import dataclass, field
 
-import ml_dtypes
 import numpy as np
 
 from checks import accuracy
@@ -32,8 +31,7 @@ FMT_MXINT8, FMT_E5M2, FMT_E4M3, FMT_E3M2, FMT_E2M3, FMT_E2M1 = range(6)
 FORMAT_NAMES = {0: "MXINT8", 1: "E5M2", 2: "E4M3", 3: "E3M2", 4: "E2M3", 5: "E2M1", 7: "FP32"}
 ELEMENT_BITS = {0: 8, 1: 8, 2: 8, 3: 6, 4: 6, 5: 4}
 ELEMENT_EMAX = {0: 0, 1: 15, 2: 8, 3: 4, 4: 2, 5: 2}
-ML_DTYPES = {1: ml_dtypes.float8_e5m2, 2: ml_dtypes.float8_e4m3fn, 3: ml_dtypes.float6_e3m2fn, 4: ml_dtypes.float6_e2m3fn,
-             5: ml_dtypes.float4_e2m1fn}
+ML_DTYPE_NAMES = {1: "float8_e5m2", 2: "float8_e4m3fn", 3: "float6_e3m2fn", 4: "float6_e2m3fn", 5: "float4_e2m1fn"}
 
 # Semaphores of the jobs built here
 SEM_LOADS = 1
@@ -79,13 +77,24 @@ def record_addr(job_id):
 # Element codes as ml-dtypes reads them
 
 
+def ml_dtype(name):
+    """An ml-dtypes type by name.
+
+    ml-dtypes is imported on first use, because loading it takes about a
+    second of CPU time and FP32 jobs never need it.
+    """
+    import ml_dtypes
+
+    return getattr(ml_dtypes, name)
+
+
 def element_values(fmt, codes):
     """Values of element codes, from ml-dtypes (MXINT8 as two's complement times 2^-6)."""
     codes = np.asarray(codes, dtype=np.uint8)
     if fmt == FMT_MXINT8:
         return codes.view(np.int8).astype(np.float64) * 2.0**-6
     with np.errstate(invalid="ignore"):
-        return codes.view(ML_DTYPES[fmt]).astype(np.float64)
+        return codes.view(ml_dtype(ML_DTYPE_NAMES[fmt])).astype(np.float64)
 
 
 def element_grid(fmt):
@@ -105,7 +114,7 @@ def unpack_codes(fmt, data, count):
 
 
 def scale_values(codes):
-    return np.asarray(codes, dtype=np.uint8).view(ml_dtypes.float8_e8m0fnu).astype(np.float64)
+    return np.asarray(codes, dtype=np.uint8).view(ml_dtype("float8_e8m0fnu")).astype(np.float64)
 
 
 # Float64 references

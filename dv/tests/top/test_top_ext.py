@@ -3,12 +3,9 @@
 import math
 
 import cocotb
-import ml_dtypes
 import numpy as np
-from scipy.special import erf
 
-from checks import accuracy, codecs
-from checks import conv as conv_check
+from checks import accuracy
 from model import encode as enc
 from model import formats as fm
 from model import gemm as model_gemm
@@ -19,6 +16,10 @@ from tb.axi_memory import MemoryConfig
 from tb.env import Env, TestFailure, dma_load, dma_store, wait
 from tb.operands import Operand, check_bound, result_values
 from test_top import Allocator, check_abort_reported, record_addr
+
+# ml-dtypes, SciPy and onnxruntime are imported in the checks that use them.
+# Loading them takes over a second of CPU time, which most tests of this
+# module and of those that import it would pay for nothing.
 
 RING_BASE = 0x0001_0000
 LONG_RING_BASE = 0x0010_0000
@@ -131,6 +132,8 @@ def dirty_tail(rng, fmt, codes, first):
 
 def dequantize(fmt, codes, scales=None):
     """Element values times block scales, through the ml-dtypes tables."""
+    from checks import codecs
+
     _, table_values = codecs.reference_values(fmt)
     values = table_values[np.asarray(codes, dtype=np.int64)]
     if scales is None:
@@ -244,6 +247,8 @@ class ConvCase:
 
     def check(self, env):
         """The stored result against onnxruntime and the Numerics bound; returns the outputs checked."""
+        from checks import conv as conv_check
+
         result = read_fp32(env, self.result_addr, self.pixels, self.channels, self.out_pitch)
         result = result.reshape(self.out_h, self.out_w, self.channels)
         init = None if self.init is None else self.init.reshape(self.out_h, self.out_w, self.channels)
@@ -396,6 +401,8 @@ class VecJob:
 
 
 def gelu_reference(values):
+    from scipy.special import erf
+
     values = np.asarray(values, dtype=np.float64)
     return values * 0.5 * (1.0 + erf(values / math.sqrt(2.0)))
 
@@ -558,6 +565,8 @@ ELEMENT_EMAX = {0: 0, 1: 15, 2: 8, 3: 4, 4: 2, 5: 2}
 
 def element_grid(fmt):
     """Sorted finite values of an element format as ml-dtypes decodes them; MXINT8 without -128."""
+    from checks import codecs
+
     _, values = codecs.reference_values(fmt)
     values = np.unique(values[np.isfinite(values)])
     return values[values > -2.0] if fmt == 0 else values
@@ -575,6 +584,8 @@ def mx_reference(fmt, blocks):
 
 
 def rne_reference(fmt, scaled):
+    from checks import codecs
+
     if fmt == 0:
         return np.clip(np.round(scaled * 64), -127, 127) / 64
     return scaled.astype(codecs.ML_DTYPES[fmt]).astype(np.float64)
@@ -611,6 +622,8 @@ def check_quant(result, source, axis, stochastic):
     A block with NaN or Inf must have scale 0xFF and zero elements. Returns
     the number of elements checked.
     """
+    from checks import codecs
+
     name = f"{fm.FORMAT_NAMES[result.fmt]} axis {axis}"
     blocks = quant_blocks(source, axis)
     finite = np.isfinite(blocks).all(axis=-1)
@@ -636,6 +649,8 @@ def check_quant(result, source, axis, stochastic):
 
 def bf16_operand(rng, rows, k, spread=1.0):
     """BF16 rows with random codes, NaN among them, past K in the last group of four."""
+    import ml_dtypes
+
     values = (rng.standard_normal((rows, k)) * spread).astype(np.float32)
     padded = 4 * ceil_div(k, 4)
     clean = np.zeros((rows, padded), dtype=np.int64)

@@ -5,7 +5,6 @@ import time
 import cocotb
 import numpy as np
 
-from checks import conv as conv_check
 from model import conv as model_conv
 from model import encode as enc
 from model import formats as fm
@@ -193,6 +192,9 @@ class Conv:
 
     def check(self, env):
         """The result against onnxruntime and the Numerics bound; returns the outputs checked."""
+        # Import onnxruntime only where a convolution is checked, because loading it is slow
+        from checks import conv as conv_check
+
         result = read_fp32(env, self.result_addr, self.pixels, self.channels, self.out_pitch)
         result = result.reshape(self.out_h, self.out_w, self.channels)
         init = None if self.init is None else self.init.reshape(self.out_h, self.out_w, self.channels)

@@ -22,7 +22,6 @@ from model.errors import (
 from model.memory import RESP_DECERR, RESP_SLVERR
 from model.npu import Npu
 from tb.axi_memory import MemoryConfig
-from checks import conv as conv_check
 from tb.env import Env, TestFailure, dma_load, wait
 from test_top import check_abort_reported, record_addr
 from test_top_ext import (
@@ -557,6 +556,9 @@ class Bf16ConvCase:
                 f"{self.out_h}x{self.out_w} to {place}")
 
     def check(self, env):
+        # Import onnxruntime only where a convolution is checked, because loading it is slow
+        from checks import conv as conv_check
+
         result = read_fp32(env, self.result_addr, self.pixels, self.channels, self.out_pitch).reshape(self.out_h, self.out_w, self.channels)
         failures, checked = conv_check.check(fm.FMT_BF16, fm.FMT_BF16, result, self.ifm, self.weights, self.stride, self.pad, self.depthwise)
         if failures:
