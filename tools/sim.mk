@@ -18,8 +18,11 @@ VERILATOR_BUILD_JOBS ?= 4
 # -Os some generated files of the top and the scratchpad testbench take
 # minutes each, and Verilator joins the files into as many units as its -j,
 # so two compile jobs bound a build. The tests run longer at -O1, by far
-# less than the compile time it saves.
-VERILATOR_CXX_OPT ?= -O1
+# less than the compile time it saves. Cap the alias queries of value
+# numbering, which took 40% of the compile of some files of the top: it cut
+# the top's fast files by a fifth and the vq testbench's by a third, with no
+# slower test.
+VERILATOR_CXX_OPT ?= -O1 --param=sccvn-max-alias-queries-per-access=100
 VERILATOR_OUTPUT_GROUPS ?= 0
 # Wall-clock limits of runs under Verilator with coverage, as a multiple of the test's own
 VERILATOR_TIMEOUT_SCALE ?= 3
@@ -82,7 +85,7 @@ verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(shell printf '%s' '$(strip $(veri
 verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
   -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 --output-groups $(VERILATOR_OUTPUT_GROUPS) \
-  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
+  -MAKEFLAGS 'OPT_FAST="$(VERILATOR_CXX_OPT)"' \
   $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
   $(addprefix -G,$($1_PARAMS)) $(addprefix -D,$($1_DEFINES)) $(call test_sources,$1)
 verilator_plusargs = +verilator+seed+$(call test_seed,$1) \
