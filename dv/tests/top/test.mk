@@ -123,8 +123,10 @@ $(eval $(call top_cocotb_perf,top_perf_tiled,perf_tiled,116,test_top_perf))
 $(addprefix perf-cocotb-,$(TOP_COCOTB_PERF)): perf-cocotb-%:
 	@$(call sim_test,cocotb_$*)
 
-# A stream of 4 KiB loads through the DMA queue, with a scratchpad that holds all of them
-$(eval $(call top_test,top_dma_stream,dma_stream,115,0,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
+# A stream of 4 KiB loads through the DMA queue, with a scratchpad that holds
+# all of them. The 32 banks of the softmax rate tests let both share one
+# coverage model.
+$(eval $(call top_test,top_dma_stream,dma_stream,115,0,ROWS=4 COLS=2 BANKS=32 BANK_WORDS=512,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=32 NPU_BANK_WORDS=512))
 top_dma_stream_MODULE := test_top_perf
 
 # Random job streams with the semaphore monitor: $1 test name, $2 seed, $3 TRAINING, $4 sizes, $5 testbench environment
