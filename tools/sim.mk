@@ -77,7 +77,7 @@ poppy_check_cocotb =
 # built under a lock by the first of them, so that a regression compiles each
 # configuration once
 verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE) $(VERILATOR_CXX_OPT) \
-  $(VERILATOR_OUTPUT_GROUPS)
+  $(VERILATOR_OUTPUT_GROUPS) $(VERILATOR_PUBLIC) $(call verilator_config_hash,$1)
 verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(shell printf '%s' '$(strip $(verilator_key))' | md5sum | cut -c1-12)
 verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
@@ -95,9 +95,21 @@ verilator_build_sv = mkdir -p $(BUILD)/verilator && $(verilator_lock) verilator 
 verilator_run_sv = $(verilator_dir)/V$($1_TOP) $(verilator_plusargs)
 verilator_check_sv = grep -q 'Verilog [$$]finish' $(call test_out,$1)/sim.log
 
+# A cocotb model makes public only the parameters and what its testbench
+# reaches below the top, as the configuration file of the top lists it.
+# Public parameters also keep the package scopes, whose coverage points would
+# otherwise go with the functions that the model never calls. Every signal
+# public (VERILATOR_PUBLIC=all) makes a coverage run of the top several times
+# slower.
+VERILATOR_CONFIG_DIR ?= dv/coverage
+VERILATOR_PUBLIC ?= config
+verilator_config = $(VERILATOR_CONFIG_DIR)/$($1_TOP).vlt
+verilator_config_hash = $(if $(filter cocotb,$($1_KIND)),$(call cached,vlt_$($1_TOP),md5sum < $(call verilator_config,$1) | cut -c1-12))
+verilator_public = $(if $(filter all,$(VERILATOR_PUBLIC)),--public-flat-rw,--public-params $(call verilator_config,$1))
+
 verilator_build_cocotb = mkdir -p $(BUILD)/verilator && $(verilator_lock) verilator -cc --exe --build \
   --build-jobs $(VERILATOR_BUILD_JOBS) --x-initial unique $(verilator_common) \
-  --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --vpi $(call verilator_public,$1) --prefix Vtop -o Vtop \
   -LDFLAGS '-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator' \
   $(COCOTB_SHARE)/lib/verilator/verilator.cpp
 verilator_run_cocotb = $(cocotb_env) $(verilator_dir)/Vtop $(verilator_plusargs)
