@@ -109,6 +109,13 @@ class AxiWriteModel:
         self.taken = []
         self.cycle = 0
         self.bursts = 0
+        self.driven = {}
+
+    def put(self, name, value):
+        """Drive a channel input, skipping the write when it already holds the value."""
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
 
     def add_error(self, lo, hi, resp):
         self.errors.append((lo, hi, resp))
@@ -122,17 +129,17 @@ class AxiWriteModel:
             await RisingEdge(dut.clk)
             self.cycle += 1
             due = self.responses and self.responses[0][0] <= self.cycle
-            dut.axi_b_valid.value = int(bool(due))
+            self.put("axi_b_valid", int(bool(due)))
             if due:
                 _, resp, addr = self.responses.popleft()
                 self.answered.append((self.cycle, addr, resp))
-                dut.axi_b_resp.value = resp
+                self.put("axi_b_resp", resp)
             else:
-                dut.axi_b_resp.value = 0
+                self.put("axi_b_resp", 0)
             aw_ready = int(self.rng.random() >= self.stall)
             w_ready = int(self.rng.random() >= self.stall)
-            dut.axi_aw_ready.value = aw_ready
-            dut.axi_w_ready.value = w_ready
+            self.put("axi_aw_ready", aw_ready)
+            self.put("axi_w_ready", w_ready)
             await ReadOnly()
             if not int(dut.rst_n.value):
                 self.aws.clear()
@@ -368,6 +375,21 @@ def expected_from_codes(case, init=None):
     return model_gemm.compute(case.fmt_a, case.fmt_b, a, b, case.a_scales, case.b_scales, init)
 
 
+# Signals that the monitor reads every cycle
+WATCHED = ("rst_n", "abort", "idle", "cmd_valid", "cmd_ready", "done_valid", "row0_valid", "row0_tile_last",
+           "a_valid", "a_ready", "b_valid", "b_ready", "reload_valid", "reload_ready", "drain_valid",
+           "drain_ready", "drain_wdone", "axi_aw_valid", "axi_aw_ready", "axi_w_valid", "axi_w_ready",
+           "axi_b_valid", "axi_b_ready")
+
+
+class WatchedPorts:
+    """Handles of the watched signals, looked up once instead of every cycle."""
+
+    def __init__(self, dut):
+        for name in WATCHED:
+            setattr(self, name, getattr(dut, name))
+
+
 class Engine:
     """Drives the issue channel and collects the done channel."""
 
@@ -385,6 +407,7 @@ class Engine:
         self.quiet = 0
         self.longest_quiet = 0
         self.open = 0
+        self.handles = WatchedPorts(dut)
 
     async def start(self, spm_stall=0.2, spm_jitter=4, seed=1):
         dut = self.dut
@@ -412,45 +435,46 @@ class Engine:
 
     async def monitor(self):
         dut = self.dut
+        port = self.handles
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.cycle += 1
-            if int(dut.done_valid.value):
+            if int(port.done_valid.value):
                 self.done.append((int(dut.done_index.value), int(dut.done_error.value), self.cycle,
                                   int(dut.done_code.value), int(dut.done_fault.value),
                                   len(self.axi.responses) + len(self.axi.aws) + len(self.axi.ws)))
             self._watch()
-            if int(dut.row0_valid.value):
+            if int(port.row0_valid.value):
                 self.steps += 1
                 if self.first_step is None:
                     self.first_step = self.cycle
                 self.last_step = self.cycle
-                if int(dut.row0_tile_last.value):
+                if int(port.row0_tile_last.value):
                     self.tile_ends.append(self.cycle)
 
     def _watch(self):
         """Fail when the engine makes no progress for QUIET_LIMIT cycles while
         it is busy or owes a done for a command it took."""
-        dut = self.dut
-        if not int(dut.rst_n.value) or int(dut.abort.value):
+        port = self.handles
+        if not int(port.rst_n.value) or int(port.abort.value):
             self.open = 0
         else:
-            self.open += (int(dut.cmd_valid.value) & int(dut.cmd_ready.value)) - int(dut.done_valid.value)
+            self.open += (int(port.cmd_valid.value) & int(port.cmd_ready.value)) - int(port.done_valid.value)
         moved = (
-            not int(dut.rst_n.value)
-            or int(dut.idle.value) and self.open == 0
-            or int(dut.done_valid.value)
-            or int(dut.row0_valid.value)
-            or int(dut.cmd_valid.value) & int(dut.cmd_ready.value)
-            or int(dut.a_valid.value) & int(dut.a_ready.value)
-            or int(dut.b_valid.value) & int(dut.b_ready.value)
-            or int(dut.reload_valid.value) & int(dut.reload_ready.value)
-            or int(dut.drain_valid.value) & int(dut.drain_ready.value)
-            or int(dut.drain_wdone.value)
-            or int(dut.axi_aw_valid.value) & int(dut.axi_aw_ready.value)
-            or int(dut.axi_w_valid.value) & int(dut.axi_w_ready.value)
-            or int(dut.axi_b_valid.value) & int(dut.axi_b_ready.value)
+            not int(port.rst_n.value)
+            or int(port.idle.value) and self.open == 0
+            or int(port.done_valid.value)
+            or int(port.row0_valid.value)
+            or int(port.cmd_valid.value) & int(port.cmd_ready.value)
+            or int(port.a_valid.value) & int(port.a_ready.value)
+            or int(port.b_valid.value) & int(port.b_ready.value)
+            or int(port.reload_valid.value) & int(port.reload_ready.value)
+            or int(port.drain_valid.value) & int(port.drain_ready.value)
+            or int(port.drain_wdone.value)
+            or int(port.axi_aw_valid.value) & int(port.axi_aw_ready.value)
+            or int(port.axi_w_valid.value) & int(port.axi_w_ready.value)
+            or int(port.axi_b_valid.value) & int(port.axi_b_ready.value)
         )
         if moved:
             self.quiet = 0
