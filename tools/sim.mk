@@ -24,6 +24,11 @@ VERILATOR_BUILD_JOBS ?= 4
 # slower test.
 VERILATOR_CXX_OPT ?= -O1 --param=sccvn-max-alias-queries-per-access=100
 VERILATOR_OUTPUT_GROUPS ?= 0
+# Every model compiles the same Verilator runtime files, about 20 s of CPU
+# each time, so compile them through ccache where it is installed. Only the
+# runtime files meet again, because the generated files differ per model.
+VERILATOR_OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+VERILATOR_CCACHE_ENV = CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_DEPEND=1
 # Wall-clock limits of runs under Verilator with coverage, as a multiple of the test's own
 VERILATOR_TIMEOUT_SCALE ?= 3
 TIMESCALE := 1ns/1ps
@@ -95,10 +100,11 @@ verilator_key = $($1_TOP) $($1_FILES) $($1_PARAMS) $($1_DEFINES) $(SIM_COVERAGE)
 # Hash a test's key once per make, because its scripts name the folder three times
 verilator_dir = $(BUILD)/verilator/$($1_TOP)-$(call cached,verilator_dir_$1,printf '%s' '$(strip $(verilator_key))' \
   | md5sum | cut -c1-12)
-verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
+verilator_lock = flock $(verilator_dir).lock env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  $(if $(VERILATOR_OBJCACHE),$(VERILATOR_CCACHE_ENV))
 verilator_common = --top-module $($1_TOP) --timescale $(TIMESCALE) --assert \
   -Wno-fatal -Wno-lint -Wno-style -Mdir $(verilator_dir) -j 2 --output-groups $(VERILATOR_OUTPUT_GROUPS) \
-  -MAKEFLAGS 'OPT_FAST="$(VERILATOR_CXX_OPT)"' \
+  -MAKEFLAGS 'OPT_FAST="$(VERILATOR_CXX_OPT)"' $(if $(VERILATOR_OBJCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_OBJCACHE)) \
   $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
   $(addprefix -G,$($1_PARAMS)) $(addprefix -D,$($1_DEFINES)) $(call test_sources,$1)
 verilator_plusargs = +verilator+seed+$(call test_seed,$1) \
