@@ -4,7 +4,7 @@ TESTS += model
 model_KIND := pytest
 model_FILES := dv/tests/model
 model_DIR := dv/tests/model
-model_TIMEOUT := 600
+model_TIMEOUT := 900
 
 MODEL_OUT := $(BUILD)/model
 

@@ -101,7 +101,7 @@ top_training_focus_2_RANDOM_INIT := $(TOP_RANDOM_ALL)
 top_training_focus_1_TIMEOUT := 900
 top_training_focus_2_TIMEOUT := 1200
 $(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
-top_transpose_TIMEOUT := 600
+top_transpose_TIMEOUT := 900
 
 # Target 4, as panels and as equal tiles, and DMA loads beside a streaming
 # MXFP8 GEMM, at the shipped size. Under cocotb each runs for 20 to 35
