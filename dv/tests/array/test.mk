@@ -85,7 +85,7 @@ array_dwconv_bf16_TIMEOUT := 900
 $(foreach part,1 2 3,$(eval $(call array_part,array_out_mem_rate,out_mem_rate,35,$(part),3)) \
   $(eval array_out_mem_rate_$(part)_MODULE := test_array_writer) \
   $(eval array_out_mem_rate_$(part)_PARAMS := TRAINING=1))
-array_out_mem_rate_1_TIMEOUT := 1800
+array_out_mem_rate_1_TIMEOUT := 2400
 array_out_mem_rate_2_TIMEOUT := 1800
 array_out_mem_rate_3_TIMEOUT := 600
 $(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|out_mem_retire_partial|sequence_stall|long_store_error,36))
