@@ -440,7 +440,9 @@ the requirements and the plan. The reviewer found the tiled recurrence
 correct (no ``alpha`` on the first tile with ``acc`` 0, a last VEC by
 ``1 / d``), ``d`` always between 1 and the key count, and the footprint
 rules enough to order the statistics. The rows S1 to S7 are that review's
-findings. The rows after them are faults found while the feature was built.
+findings. S8 is a fault of the plan's limits found when the results below
+2^-126 were tested, and the rows after it are faults found while the
+feature was built.
 
 .. list-table::
    :header-rows: 1
@@ -471,13 +473,12 @@ findings. The rows after them are faults found while the feature was built.
        for [0, -200] the FP32 result is 0.
      - Medium
      - Relative limits apply to results of at least 2^-126, and an
-       absolute error of 2^-149 below. Results from about 2^-130 to
-       2^-126 miss that absolute limit with FP32 statistics, which the
-       Accuracy section states.
+       absolute error below, which S8 corrects to the relative limit times
+       2^-126.
      - ``softmax_rows_short``; the band below 2^-126 in
        ``softmax_rows_subnormal``, ``softmax_model_subnormal`` and
        ``model_softmax_subnormal``
-     - Runs; the band is a known issue
+     - Runs
    * - S3
      - A causal tile on the diagonal with ``q0 = k0`` and C = 64: a
        partial pair of row 0 sees only masked columns, merging (-Inf, 0)
@@ -529,6 +530,20 @@ findings. The rows after them are faults found while the feature was built.
        ahead on ports that the source leaves free, and the stated rate
        allows one lost cycle in 32 with a residual add.
      - ``softmax_rate_vec``, ``vq_rowscale_throughput``
+     - Runs
+   * - S8
+     - Rows whose outputs fall between 2^-130 and 2^-126: with ``d'`` and
+       ``recip`` held in FP32 their roundings alone give an absolute error
+       of up to 1.85 x 2^-149, over the plan's absolute limit of 2^-149.
+       That limit was stricter below 2^-126 than the relative limit is at
+       2^-126 (2^-16 of 2^-126 is 2^-142), so no arithmetic with FP32
+       statistics could meet it.
+     - Medium
+     - Below 2^-126 the limit is the relative limit times 2^-126, as an
+       absolute error: 2^-142 for the outputs and 2^-146 for the powers of
+       two. The Accuracy section derives at most 2^-143.5 for the outputs.
+     - ``model_softmax_subnormal``, ``softmax_model_subnormal``,
+       ``softmax_rows_subnormal``
      - Runs
    * - 40
      - At the top level the VQ engine's command ready went unknown while

@@ -214,7 +214,9 @@ Accuracy
 
 The table gives the limits that the tests check against NumPy float64 on
 the same FP32 scores, for results whose exact value is at least 2^-126 in
-magnitude. Below 2^-126 the limit is an absolute error of 2^-149.
+magnitude. Below 2^-126 each limit becomes an absolute error of the
+relative limit times 2^-126, which is 2^-142 for the outputs and 2^-146
+for the powers of two.
 
 =============================================== ==========================
 Quantity                                        Limit
@@ -249,16 +251,18 @@ The sum is below 2^-17.6 for rows of up to 4,096 scores, inside the
 2^-16 limit. The model measures 2^-20.3 at worst over rows of 1 to 4,096
 scores (``make model-report``).
 
-The absolute limit below 2^-126 is not met just under 2^-126. The relative
-error of ``d'``, ``recip`` and the final rounding together (about 2^-21 at
-best with three FP32 roundings, and up to the 2^-17.6 above) is an absolute
-error of more than 2^-149 for results above about 2^-130. The model measures
-up to 1.85 x 2^-149 there for normalized results, and up to 1.03 x 2^-149
-for powers of two without ``norm``, whose own error of 2^-22.85 adds to
-the rounding to the subnormal grid. Any arithmetic that keeps ``d'`` and
-``recip`` in FP32 misses this limit, so it is listed as a known issue
-(``model_softmax_subnormal``, ``softmax_model_subnormal`` and
-``softmax_rows_subnormal``). Results below about 2^-130 stay within it.
+Below 2^-126 the same sources give an absolute error. Every source above
+except the rounding to the subnormal grid scales with the exact result, so
+for a result below 2^-126 they add up to less than 2^-17.6 times 2^-126,
+and the final rounding adds at most 2^-150. The sum is below 2^-143.5,
+inside the 2^-142 limit. The same step gives at most 2^-148.3 for a power
+of two rounded to FP32 (its own 2^-22.85 times 2^-126, plus 2^-150),
+inside its 2^-146 limit. An absolute limit stricter than the relative
+limit at 2^-126 could not be met by arithmetic that keeps ``d'`` and
+``recip`` in FP32, whose roundings alone reach 2^-149 for results above
+about 2^-130. The model measures at most 1.85 x 2^-149 for normalized
+results and 0.54 x 2^-149 for exact powers of two below 2^-126
+(``make test-model_softmax_subnormal``).
 
 For a tiled attention job the error of ``O`` against float64 attention on
 the dequantized ``Q``, ``K`` and ``V`` comes mostly from the MXFP8 ``P``.

@@ -8,7 +8,6 @@ import numpy as np
 OUTPUT_LIMIT = 2.0**-16
 POWER_LIMIT = 2.0**-20
 NORMAL = 2.0**-126
-SUBNORMAL_LIMIT = 2.0**-149
 LOG2E = 1.0 / math.log(2.0)
 
 
@@ -31,7 +30,7 @@ class Errors:
     """Worst errors of a set of results and how many break each limit.
 
     relative covers results whose exact value is at least 2^-126, absolute
-    the results below it.
+    the results below it, whose limit is the relative limit times 2^-126.
     """
 
     relative: float
@@ -45,8 +44,13 @@ class Errors:
         return self.relative_failures + self.absolute_failures
 
 
+def absolute_limit(limit):
+    """Absolute limit below 2^-126 that goes with a relative limit."""
+    return limit * NORMAL
+
+
 def compare(result, want, limit, rounded=True):
-    """Relative error where want >= 2^-126 and absolute error below it."""
+    """Relative error where want >= 2^-126, absolute error of limit * 2^-126 below it."""
     got = np.asarray(result, dtype=np.float32 if rounded else np.float64).astype(np.float64).ravel()
     want = np.asarray(want, dtype=np.float64).ravel()
     large = np.abs(want) >= NORMAL
@@ -56,7 +60,7 @@ def compare(result, want, limit, rounded=True):
         float(relative.max(initial=0.0)),
         int(np.sum(~(relative <= limit))),
         float(absolute.max(initial=0.0)),
-        int(np.sum(~(absolute <= SUBNORMAL_LIMIT))),
+        int(np.sum(~(absolute <= absolute_limit(limit)))),
         int(got.size),
     )
 

@@ -67,11 +67,12 @@ def softmax_report():
         ok = bad_relative == 0 and bad_absolute == 0
         failed += not ok
         verdict = "pass" if ok else f"FAIL ({bad_relative} relative, {bad_absolute} absolute)"
-        print(f"{name:<34} {checked:>9} {log2_text(relative):>10} {log2_text(limit):>8} {absolute / 2.0**-149:>8.3f} ulp {'1 ulp':>9}  {verdict}")
+        print(f"{name:<34} {checked:>9} {log2_text(relative):>10} {log2_text(limit):>8} {log2_text(absolute):>12} "
+              f"{log2_text(softmax_check.absolute_limit(limit)):>9}  {verdict}")
     mismatches = sum(case.max_mismatches for case in cases)
     print(f"Row maxima that differ from ceil(max Y / 2^24): {mismatches}")
     failed += mismatches > 0
-    print("Absolute errors are in units of 2^-149 (ulp). Patterns: " + ", ".join(softmax_targets.PATTERNS) + "; scales 1 and 1/sqrt(128).")
+    print("Below 2^-126 the limit is the relative limit times 2^-126. Patterns: " + ", ".join(softmax_targets.PATTERNS) + "; scales 1 and 1/sqrt(128).")
 
     print()
     print("Tiled attention (64 queries, 64-key tiles, dk 128, dv 64, MXFP8 E4M3 operands and P) against float64")

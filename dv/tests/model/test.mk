@@ -17,6 +17,6 @@ model-report:
 # SOFTMAX results below the normal range against the absolute limit
 TESTS += model_softmax_subnormal
 model_softmax_subnormal_KIND := pytest
-model_softmax_subnormal_FILES := dv/tests/model/known_softmax_subnormal.py
+model_softmax_subnormal_FILES := dv/tests/model/softmax_subnormal.py
 model_softmax_subnormal_DIR := dv/tests/model
 model_softmax_subnormal_TIMEOUT := 300

@@ -150,7 +150,7 @@ def test_causal_mask_matches_the_scalar_rendering():
 # Accuracy against float64
 
 
-# The absolute limit below 2^-126 is checked in known_softmax_subnormal.py
+# The absolute limits below 2^-126 are checked in softmax_subnormal.py
 @pytest.mark.parametrize("scale", targets.SCALES)
 @pytest.mark.parametrize("pattern", targets.PATTERNS)
 def test_rows_within_the_relative_limits(pattern, scale):
