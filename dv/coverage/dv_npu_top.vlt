@@ -54,6 +54,9 @@ public_flat_rw -module "dv_vq_checker" -var "cmd_ready"
 public_flat_rw -module "dv_vq_checker" -var "done_valid"
 public_flat_rw -module "dv_vq_checker" -var "wr_valid"
 public_flat_rw -module "dv_vq_checker" -var "wr_ready"
+public_flat_rw -module "dv_vq_checker" -var "factor_load"
+public_flat_rw -module "dv_vq_checker" -var "factor_fill"
+public_flat_rw -module "dv_vq_checker" -var "factor_used"
 public_flat_rw -module "dv_top_spm_probe" -var "probe_take"
 public_flat_rw -module "dv_top_spm_probe" -var "probe_addr"
 public_flat_rw -module "dv_top_sem_probe" -var "probe_grant"

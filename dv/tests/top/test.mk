@@ -201,6 +201,9 @@ $(eval $(call top_module_test,top_vq_trap_training,vq_trap_sweep,185,1,test_top_
 $(eval $(call top_test,top_vq_largest,vq_largest,186,1,ROWS=4 COLS=2 BANKS=8 BANK_WORDS=1024,NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=8 NPU_BANK_WORDS=1024))
 top_vq_largest_MODULE := test_top_vq_races
 top_vq_largest_TIMEOUT := 1200
+# A read error swept across the factor reads of a VEC row scale, alpha and recip
+$(eval $(call top_module_test,top_rowscale_abort,rowscale_abort_sweep,188,0,test_top_rowscale_abort))
+top_rowscale_abort_TIMEOUT := 2400
 
 # Register port corners and doorbell races, in test_top_register_races.py
 $(eval $(call top_module_test,top_register_channels,register_channels,181,0,test_top_register_races))
