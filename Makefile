@@ -180,7 +180,7 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 # of them started last. The list holds every test that took 40 s of CPU time
 # or more, longest first, and a pattern takes every part of a split test.
 TESTS_FIRST := array_transpose_rate top_perf_tiled top_dma_under_gemm array_out_mem_rate_% \
-  top_store_error_sweep% top_dma_error_take top_vq_largest top_training_focus_% top_vq_abort_% top_perf \
+  top_store_error_sweep% top_dma_error_take top_vq_largest top_training_focus_% top_vq_abort_% top_rowscale_abort top_perf \
   top_error_store_races top_random_shipped model array_tile_sweep_% softmax_rate_% top_transpose top_dwconv \
   array_rate softmax_rows_long array_small top_shipped_bf16 vq_softmax_throughput top_bf16_conv \
   top_transpose_rate top_conv_out_mem
@@ -257,7 +257,7 @@ COVERAGE_BUILD_ORDER := $(foreach m,$(COVERAGE_SLOW_MODELS),$(foreach t,$(COVERA
 # Run the longest tests first, so that the run does not end on one of them
 # started last. The list holds those that took longest in a coverage run, and
 # a pattern takes every part of a split test.
-COVERAGE_LONGEST := top_store_error_sweep% top_vq_abort_% top_vq_largest top_dma_error_take \
+COVERAGE_LONGEST := top_store_error_sweep% top_vq_abort_% top_rowscale_abort top_vq_largest top_dma_error_take \
   top_training_focus_% top_error_store_races top_random_inference_1 top_retire_queue top_dma2_2 \
   top_error_clear_races top_dwconv top_random_training_2 array_small
 COVERAGE_ORDER := $(foreach t,$(COVERAGE_LONGEST),$(filter $t,$(COVERAGE_TESTS))) \
