@@ -21,20 +21,42 @@ module dv_array
     output logic                    array_cmd_idle,
     output logic         [ROWS-1:0] array_spm_a_valid,
     input  logic         [ROWS-1:0] spm_array_a_ready,
-    output dv_spm_req_t             array_spm_a_req       [ROWS],
-    input  dv_spm_rsp_t             spm_array_a_rsp       [ROWS],
+    output dv_spm_req_t             array_spm_a_req              [ROWS],
+    input  dv_spm_rsp_t             spm_array_a_rsp              [ROWS],
+    output logic         [ROWS-1:0] array_spm_a_second_valid,
+    input  logic         [ROWS-1:0] spm_array_a_second_ready,
+    output dv_spm_req_t             array_spm_a_second_req       [ROWS],
+    input  dv_spm_rsp_t             spm_array_a_second_rsp       [ROWS],
     output logic         [COLS-1:0] array_spm_b_valid,
     input  logic         [COLS-1:0] spm_array_b_ready,
-    output dv_spm_req_t             array_spm_b_req       [COLS],
-    input  dv_spm_rsp_t             spm_array_b_rsp       [COLS],
+    output dv_spm_req_t             array_spm_b_req              [COLS],
+    input  dv_spm_rsp_t             spm_array_b_rsp              [COLS],
     output logic                    array_spm_reload_valid,
     input  logic                    spm_array_reload_ready,
     output dv_spm_req_t             array_spm_reload_req,
     input  dv_spm_rsp_t             spm_array_reload_rsp,
+    output logic                    array_spm_reload_second_valid,
+    // Not used until the reload issues on its second port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    spm_array_reload_second_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output dv_spm_req_t             array_spm_reload_second_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dv_spm_rsp_t             spm_array_reload_second_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    array_spm_drain_valid,
     input  logic                    spm_array_drain_ready,
     output dv_spm_req_t             array_spm_drain_req,
     input  dv_spm_rsp_t             spm_array_drain_rsp,
+    output logic                    array_spm_drain_second_valid,
+    // Not used until the drain issues on its second port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    spm_array_drain_second_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output dv_spm_req_t             array_spm_drain_second_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dv_spm_rsp_t             spm_array_drain_second_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    array_mux_aw_valid,
     input  logic                    mux_array_aw_ready,
     output dv_axi_ax_t              array_mux_aw,
@@ -115,6 +137,15 @@ module dv_array
   logic           [        COLS-1:0]                        b_issue_fill;
   logic           [        ROWS-1:0]                        a_lane_idle;
   logic           [        COLS-1:0]                        b_lane_idle;
+
+  // Second A ports, one per lane
+  logic           [        ROWS-1:0]                        a_second_req_valid;
+  dv_spm_req_t                                              a_second_req            [ROWS];
+  // Read by the lanes once they use their second port
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [        ROWS-1:0]                        a_second_req_ready;
+  dv_spm_rsp_t                                              a_second_rsp            [ROWS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                     issue_tile_start;
   dv_step_ctl_t                                             issue_ctl;
@@ -246,6 +277,26 @@ module dv_array
         .lane_issue_fill       (b_issue_fill[j]),
         .lane_idle             (b_lane_idle[j])
     );
+  end
+
+  // Second A ports. The lanes do not use them yet, so they stay idle.
+  for (genvar i = 0; i < ROWS; i++) begin : g_a_second_idle
+    assign a_second_req_valid[i] = 1'b0;
+    assign a_second_req[i]       = '0;
+  end
+
+  // Second reload and drain ports, idle until the reload and the writer
+  // issue on both of their ports
+  assign array_spm_reload_second_valid = 1'b0;
+  assign array_spm_reload_second_req   = '0;
+  assign array_spm_drain_second_valid  = 1'b0;
+  assign array_spm_drain_second_req    = '0;
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_a_second_port
+    assign array_spm_a_second_valid[i] = a_second_req_valid[i];
+    assign array_spm_a_second_req[i]   = a_second_req[i];
+    assign a_second_req_ready[i]       = spm_array_a_second_ready[i];
+    assign a_second_rsp[i]             = spm_array_a_second_rsp[i];
   end
 
   // Transpose stages of the training build, one per side, on the ports of

@@ -75,16 +75,25 @@ def macs_per_cycle(fmt_a, fmt_b, rows, cols):
 
 
 def array_ports(dut, rng, rows, cols, stall, jitter):
-    """The A and B lanes, reload and drain ports on a scratchpad image of random bytes."""
+    """The A lanes with their second ports, the B lanes and both reload and drain ports, on a
+    scratchpad image of random bytes."""
     image = Scratchpad(defined=True)
     image.data[:] = np.random.default_rng(rng.getrandbits(32)).integers(0, 256, SPM_BYTES, dtype=np.uint8)
     groups = [
         PortGroup.from_prefix(dut, "a", "read", rows, operand=True),
+        PortGroup.from_prefix(dut, "a_second", "read", rows, operand=True),
         PortGroup.from_prefix(dut, "b", "read", cols, operand=True),
         PortGroup.from_prefix(dut, "reload", "read"),
+        PortGroup.from_prefix(dut, "reload_second", "read"),
         PortGroup.from_prefix(dut, "drain", "write"),
+        PortGroup.from_prefix(dut, "drain_second", "write"),
     ]
     return SpmPorts(dut, groups, rng, image=image, stall=stall, read_jitter=jitter, write_jitter=jitter)
+
+
+def drain_accepted(engine):
+    """Writes that the scratchpad took on both drain ports."""
+    return engine.spm.port("drain").accepted + engine.spm.port("drain_second").accepted
 
 
 class AxiWriteModel:
@@ -377,8 +386,9 @@ def expected_from_codes(case, init=None):
 
 # Signals that the monitor reads every cycle
 WATCHED = ("rst_n", "abort", "idle", "cmd_valid", "cmd_ready", "done_valid", "row0_valid", "row0_tile_last",
-           "a_valid", "a_ready", "b_valid", "b_ready", "reload_valid", "reload_ready", "drain_valid",
-           "drain_ready", "drain_wdone", "axi_aw_valid", "axi_aw_ready", "axi_w_valid", "axi_w_ready",
+           "a_valid", "a_ready", "a_second_valid", "a_second_ready", "b_valid", "b_ready", "reload_valid",
+           "reload_ready", "reload_second_valid", "reload_second_ready", "drain_valid", "drain_ready",
+           "drain_wdone", "drain_second_valid", "drain_second_ready", "drain_second_wdone", "axi_aw_valid", "axi_aw_ready", "axi_w_valid", "axi_w_ready",
            "axi_b_valid", "axi_b_ready")
 
 
@@ -468,10 +478,14 @@ class Engine:
             or int(port.row0_valid.value)
             or int(port.cmd_valid.value) & int(port.cmd_ready.value)
             or int(port.a_valid.value) & int(port.a_ready.value)
+            or int(port.a_second_valid.value) & int(port.a_second_ready.value)
             or int(port.b_valid.value) & int(port.b_ready.value)
             or int(port.reload_valid.value) & int(port.reload_ready.value)
             or int(port.drain_valid.value) & int(port.drain_ready.value)
+            or int(port.reload_second_valid.value) & int(port.reload_second_ready.value)
+            or int(port.drain_second_valid.value) & int(port.drain_second_ready.value)
             or int(port.drain_wdone.value)
+            or int(port.drain_second_wdone.value)
             or int(port.axi_aw_valid.value) & int(port.axi_aw_ready.value)
             or int(port.axi_w_valid.value) & int(port.axi_w_ready.value)
             or int(port.axi_b_valid.value) & int(port.axi_b_ready.value)

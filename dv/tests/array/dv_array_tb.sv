@@ -25,6 +25,11 @@ module dv_array_tb
     output logic [ROWS*SPM_WADDR_W-1:0] a_addr,
     input  logic [            ROWS-1:0] a_rvalid,
     input  logic [ ROWS*SPM_WORD_W-1:0] a_rdata,
+    output logic [            ROWS-1:0] a_second_valid,
+    input  logic [            ROWS-1:0] a_second_ready,
+    output logic [ROWS*SPM_WADDR_W-1:0] a_second_addr,
+    input  logic [            ROWS-1:0] a_second_rvalid,
+    input  logic [ ROWS*SPM_WORD_W-1:0] a_second_rdata,
     output logic [            COLS-1:0] b_valid,
     input  logic [            COLS-1:0] b_ready,
     output logic [COLS*SPM_WADDR_W-1:0] b_addr,
@@ -35,6 +40,11 @@ module dv_array_tb
     output logic [     SPM_WADDR_W-1:0] reload_addr,
     input  logic                        reload_rvalid,
     input  logic [      SPM_WORD_W-1:0] reload_rdata,
+    output logic                        reload_second_valid,
+    input  logic                        reload_second_ready,
+    output logic [     SPM_WADDR_W-1:0] reload_second_addr,
+    input  logic                        reload_second_rvalid,
+    input  logic [      SPM_WORD_W-1:0] reload_second_rdata,
     output logic                        drain_valid,
     input  logic                        drain_ready,
     output logic [     SPM_WADDR_W-1:0] drain_addr,
@@ -42,6 +52,13 @@ module dv_array_tb
     output logic [  SPM_WORD_BYTES-1:0] drain_mask,
     output logic [      SPM_WORD_W-1:0] drain_data,
     input  logic [                 1:0] drain_wdone,
+    output logic                        drain_second_valid,
+    input  logic                        drain_second_ready,
+    output logic [     SPM_WADDR_W-1:0] drain_second_addr,
+    output logic                        drain_second_write,
+    output logic [  SPM_WORD_BYTES-1:0] drain_second_mask,
+    output logic [      SPM_WORD_W-1:0] drain_second_data,
+    input  logic [                 1:0] drain_second_wdone,
     output logic                        axi_aw_valid,
     input  logic                        axi_aw_ready,
     output logic [      AXI_ADDR_W-1:0] axi_aw_addr,
@@ -65,12 +82,18 @@ module dv_array_tb
   dv_eng_done_t done;
   dv_spm_req_t a_req[ROWS];
   dv_spm_rsp_t a_rsp[ROWS];
+  dv_spm_req_t a_second_req[ROWS];
+  dv_spm_rsp_t a_second_rsp[ROWS];
   dv_spm_req_t b_req[COLS];
   dv_spm_rsp_t b_rsp[COLS];
   dv_spm_req_t reload_req;
   dv_spm_rsp_t reload_rsp;
+  dv_spm_req_t reload_second_req;
+  dv_spm_rsp_t reload_second_rsp;
   dv_spm_req_t drain_req;
-  dv_spm_rsp_t  drain_rsp;
+  dv_spm_rsp_t drain_rsp;
+  dv_spm_req_t drain_second_req;
+  dv_spm_rsp_t drain_second_rsp;
   dv_axi_ax_t   aw;
   dv_axi_w_t    w;
   dv_axi_b_t    b;
@@ -111,6 +134,15 @@ module dv_array_tb
     end
   end
 
+  for (genvar i = 0; i < ROWS; i++) begin : g_a_second
+    assign a_second_addr[i*SPM_WADDR_W+:SPM_WADDR_W] = a_second_req[i].addr;
+    always_comb begin
+      a_second_rsp[i]        = '0;
+      a_second_rsp[i].rvalid = a_second_rvalid[i];
+      a_second_rsp[i].rdata  = a_second_rdata[i*SPM_WORD_W+:SPM_WORD_W];
+    end
+  end
+
   for (genvar j = 0; j < COLS; j++) begin : g_b
     assign b_addr[j*SPM_WADDR_W+:SPM_WADDR_W] = b_req[j].addr;
     always_comb begin
@@ -128,14 +160,27 @@ module dv_array_tb
     drain_rsp         = '0;
     drain_rsp.wdone   = drain_wdone;
   end
-  assign drain_addr     = drain_req.addr;
-  assign drain_write    = drain_req.write;
-  assign drain_mask     = drain_req.mask;
-  assign drain_data     = drain_req.data;
+  assign drain_addr = drain_req.addr;
+  assign drain_write = drain_req.write;
+  assign drain_mask = drain_req.mask;
+  assign drain_data = drain_req.data;
+
+  assign reload_second_addr = reload_second_req.addr;
+  always_comb begin
+    reload_second_rsp        = '0;
+    reload_second_rsp.rvalid = reload_second_rvalid;
+    reload_second_rsp.rdata  = reload_second_rdata;
+    drain_second_rsp         = '0;
+    drain_second_rsp.wdone   = drain_second_wdone;
+  end
+  assign drain_second_addr  = drain_second_req.addr;
+  assign drain_second_write = drain_second_req.write;
+  assign drain_second_mask  = drain_second_req.mask;
+  assign drain_second_data  = drain_second_req.data;
 
   // Row 0 markers for rate measurements
-  assign row0_valid     = u_dut.skew_ctl[0].valid;
-  assign row0_tile_last = u_dut.skew_ctl[0].tile_last;
+  assign row0_valid         = u_dut.skew_ctl[0].valid;
+  assign row0_tile_last     = u_dut.skew_ctl[0].tile_last;
 
   logic array_step;
 
@@ -144,41 +189,53 @@ module dv_array_tb
       .COLS    (COLS),
       .TRAINING(TRAINING)
   ) u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cmd_array_cmd_valid   (cmd_valid),
-      .array_cmd_cmd_ready   (cmd_ready),
-      .cmd_array_cmd         (cmd),
-      .array_cmd_done_valid  (done_valid),
-      .array_cmd_done        (done),
-      .cmd_array_abort       (abort),
-      .array_cmd_idle        (idle),
-      .array_spm_a_valid     (a_valid),
-      .spm_array_a_ready     (a_ready),
-      .array_spm_a_req       (a_req),
-      .spm_array_a_rsp       (a_rsp),
-      .array_spm_b_valid     (b_valid),
-      .spm_array_b_ready     (b_ready),
-      .array_spm_b_req       (b_req),
-      .spm_array_b_rsp       (b_rsp),
-      .array_spm_reload_valid(reload_valid),
-      .spm_array_reload_ready(reload_ready),
-      .array_spm_reload_req  (reload_req),
-      .spm_array_reload_rsp  (reload_rsp),
-      .array_spm_drain_valid (drain_valid),
-      .spm_array_drain_ready (drain_ready),
-      .array_spm_drain_req   (drain_req),
-      .spm_array_drain_rsp   (drain_rsp),
-      .array_mux_aw_valid    (axi_aw_valid),
-      .mux_array_aw_ready    (axi_aw_ready),
-      .array_mux_aw          (aw),
-      .array_mux_w_valid     (axi_w_valid),
-      .mux_array_w_ready     (axi_w_ready),
-      .array_mux_w           (w),
-      .mux_array_b_valid     (axi_b_valid),
-      .array_mux_b_ready     (axi_b_ready),
-      .mux_array_b           (b),
-      .array_regs_step       (array_step)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .cmd_array_cmd_valid          (cmd_valid),
+      .array_cmd_cmd_ready          (cmd_ready),
+      .cmd_array_cmd                (cmd),
+      .array_cmd_done_valid         (done_valid),
+      .array_cmd_done               (done),
+      .cmd_array_abort              (abort),
+      .array_cmd_idle               (idle),
+      .array_spm_a_valid            (a_valid),
+      .spm_array_a_ready            (a_ready),
+      .array_spm_a_req              (a_req),
+      .spm_array_a_rsp              (a_rsp),
+      .array_spm_a_second_valid     (a_second_valid),
+      .spm_array_a_second_ready     (a_second_ready),
+      .array_spm_a_second_req       (a_second_req),
+      .spm_array_a_second_rsp       (a_second_rsp),
+      .array_spm_b_valid            (b_valid),
+      .spm_array_b_ready            (b_ready),
+      .array_spm_b_req              (b_req),
+      .spm_array_b_rsp              (b_rsp),
+      .array_spm_reload_valid       (reload_valid),
+      .spm_array_reload_ready       (reload_ready),
+      .array_spm_reload_req         (reload_req),
+      .spm_array_reload_rsp         (reload_rsp),
+      .array_spm_reload_second_valid(reload_second_valid),
+      .spm_array_reload_second_ready(reload_second_ready),
+      .array_spm_reload_second_req  (reload_second_req),
+      .spm_array_reload_second_rsp  (reload_second_rsp),
+      .array_spm_drain_valid        (drain_valid),
+      .spm_array_drain_ready        (drain_ready),
+      .array_spm_drain_req          (drain_req),
+      .spm_array_drain_rsp          (drain_rsp),
+      .array_spm_drain_second_valid (drain_second_valid),
+      .spm_array_drain_second_ready (drain_second_ready),
+      .array_spm_drain_second_req   (drain_second_req),
+      .spm_array_drain_second_rsp   (drain_second_rsp),
+      .array_mux_aw_valid           (axi_aw_valid),
+      .mux_array_aw_ready           (axi_aw_ready),
+      .array_mux_aw                 (aw),
+      .array_mux_w_valid            (axi_w_valid),
+      .mux_array_w_ready            (axi_w_ready),
+      .array_mux_w                  (w),
+      .mux_array_b_valid            (axi_b_valid),
+      .array_mux_b_ready            (axi_b_ready),
+      .mux_array_b                  (b),
+      .array_regs_step              (array_step)
   );
 
 endmodule

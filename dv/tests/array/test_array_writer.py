@@ -85,6 +85,7 @@ class WriterProbe:
             self.held += int(self.writer.last_row_held.value)
             self.spm_stalled += int(self.writer.spm_seq_room.value) == 0
             self.spm_writes += int(dut.drain_valid.value) & int(dut.drain_ready.value)
+            self.spm_writes += int(dut.drain_second_valid.value) & int(dut.drain_second_ready.value)
             self.most_pending = max(self.most_pending, len(engine.axi.responses))
 
 

@@ -15,6 +15,7 @@ from array_env import (
     FP_FORMATS,
     Allocator,
     Engine,
+    drain_accepted,
     GemmCase,
     expected_c,
     expected_from_codes,
@@ -332,12 +333,12 @@ async def abort_mid_gemm(dut):
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.port("drain").accepted
+    accepted_at_abort = drain_accepted(engine)
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
+    assert drain_accepted(engine) == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
@@ -372,7 +373,9 @@ async def reset_mid_gemm(dut):
     await ClockCycles(dut.clk, 3)
     await ReadOnly()
     assert int(dut.cmd_ready.value) == 0, "command taken while in reset"
-    assert int(dut.a_valid.value) == 0 and int(dut.drain_valid.value) == 0, "request while in reset"
+    for name in ("a_valid", "a_second_valid", "drain_valid", "drain_second_valid", "reload_valid",
+                 "reload_second_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high while in reset"
     done_before = len(engine.done)
 
     case = GemmCase(fm.FMT_MXINT8, fm.FMT_MXINT8, rows + 1, cols + 3, 96)
@@ -874,12 +877,12 @@ async def abort_mid_transpose(dut):
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.port("drain").accepted
+    accepted_at_abort = drain_accepted(engine)
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
+    assert drain_accepted(engine) == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
