@@ -4,7 +4,8 @@ Array
 The array engine runs the array queue: GEMM, CONV and DWCONV. It is an
 output-stationary grid of ``ROWS`` by ``COLS`` PEs
 (16 by 8) fed by 16 A operand lanes and 8 B operand lanes. Each lane has its
-own scratchpad port, address generator and FIFO. The engine computes one
+own address generator and FIFOs. A B lane reads through one scratchpad port
+and an A lane through two (see `Lane ports`_). The engine computes one
 output tile of 16 rows by 8 columns at a time and runs the whole K loop for
 it before the tile is drained to the scratchpad. While one tile accumulates
 in a PE's active buffer, the previous tile is drained from the other buffer
@@ -52,6 +53,19 @@ the bytes read per row are ``32 * ceil(ceil(K / 32) * block_bytes / 32)``
 (for BF16, ``32 * ceil(8 * ceil(K / 4) / 32)``). Bytes read that hold no
 element are ignored.
 
+Lane ports
+~~~~~~~~~~
+
+An A lane reads through two scratchpad ports. It splits the words of each
+row between them by their position in the row: the words at even positions,
+counting the first word read as 0, go to its first port, and the words at
+odd positions and every scale word go to its second port. Each port keeps
+its own FIFO of 4 words, and the lane takes the words of a row alternately
+from the two FIFOs, so the blocks leave the lane in row order. The ports
+issue independently, so a stall on one port holds back only that port's
+reads until its FIFO is full. A B lane reads its words and scales through
+its one port, with a FIFO of 8 words.
+
 Transposed operands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -72,7 +86,7 @@ elements are read and ignored.
 A transposed operand does not pass through the lanes. Each side has a
 transpose stage, which only the training build contains. The A stage has
 one reader per A lane, and reader ``r`` reads the stored rows ``k`` with ``k
-mod 16 = r`` through the scratchpad port of lane ``r``. A lane lends its port
+mod 16 = r`` through the first scratchpad port of lane ``r``. A lane lends that port
 whenever it has no read of its own, and during a transposed tile it has
 none. The B stage works the same way with 8 readers on the B lanes' ports.
 One stored row gives one word per tile: for the stripe of A that starts at
@@ -434,15 +448,15 @@ engine in time.
 
 A tile that starts while the array has nothing queued waits longer. Its
 first K-step also waits until every lane has, beyond the block it is
-unpacking, three more words of its row in its FIFO, or has received every
+unpacking, three more words of its row in its FIFOs, or has received every
 word of the tiles it has queued. That is about six K-steps, one read's
 round trip through the scratchpad. MXINT8 and BF16 lanes read at most one
 word every four K-steps and skip this wait. The lanes of a new job all
 start reading at once and meet on the same banks, and a lane that started
 with a single block could fall behind a few tens of K-steps into the job.
-Each lane reads the scales of its later tiles only in cycles in which it
-has no data read to make, so that the first data words of a job are not
-queued behind them.
+Each lane reads the scales of its later tiles only in cycles in which the
+port that carries its scales has no data read to make, so that the first
+data words of a job are not queued behind them.
 
 A PE shows one finished tile at a time, so a tile's last block starts only
 after every row of the tile before it has been read by the drain. The drain
@@ -467,7 +481,7 @@ MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          100%         1,649
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,670
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -485,8 +499,10 @@ A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
 per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
 DWCONV tile has one K-step per tap, and every tap costs each lane two
-scratchpad reads (the pixel's word and its scale word), so DWCONV is bound
-by the lanes' ports at one tap every two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
+scratchpad reads (the word of the pixel or tap and its scale word). An A
+lane makes them on its two ports, but the one B lane that reads the tap's
+weights has a single port, so DWCONV is bound by that port at one tap every
+two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
 to done) and a 3x3 one 37% (31 MACs per cycle), where the 9-step tiles are
 also bound by the drain.
 
@@ -506,7 +522,7 @@ Operands            Model          Busy cycles  MACs per       Untransposed
 A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         485            100%
+Both transposed     20% stalls     100%         484            100%
 Both transposed     Banks          100%         487            100%
 =================== ============== ============ ============== ============
 

@@ -1,5 +1,6 @@
 rtl/array/dv_array_pkg.sv
 rtl/array/dv_stream_unpack.sv
+rtl/array/dv_stream_port.sv
 rtl/array/dv_stream_lane.sv
 rtl/array/dv_stream_transpose.sv
 rtl/array/dv_stream_conv.sv

@@ -79,6 +79,9 @@ module dv_array
   // builds below 8 lanes keep 64 stored rows per side.
   localparam int unsigned A_TRANS_DEPTH = (ROWS >= 8) ? 128 / ROWS : 64 / ROWS;
   localparam int unsigned B_TRANS_DEPTH = (COLS >= 8) ? 128 / COLS : 64 / COLS;
+  // An A lane splits its words over two ports, so each port holds half of
+  // the lane's read-ahead
+  localparam int unsigned A_DATA_DEPTH = 4;
 
   logic                                                     flush;
 
@@ -141,11 +144,8 @@ module dv_array
   // Second A ports, one per lane
   logic           [        ROWS-1:0]                        a_second_req_valid;
   dv_spm_req_t                                              a_second_req            [ROWS];
-  // Read by the lanes once they use their second port
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [        ROWS-1:0]                        a_second_req_ready;
   dv_spm_rsp_t                                              a_second_rsp            [ROWS];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                     issue_tile_start;
   dv_step_ctl_t                                             issue_ctl;
@@ -220,31 +220,37 @@ module dv_array
   for (genvar i = 0; i < ROWS; i++) begin : g_a_lane
     dv_stream_lane #(
         .LANE        (i),
+        .DATA_DEPTH  (A_DATA_DEPTH),
         .TILE_DEPTH  (SEGMENT_DEPTH),
         .SHARED      (TRAINING),
-        .SHARED_DEPTH(A_TRANS_DEPTH)
+        .SHARED_DEPTH(A_TRANS_DEPTH),
+        .SECOND      (1'b1)
     ) u_lane (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .flush                 (flush),
-        .walk_lane_tile_valid  (walk_a_tile_valid),
-        .lane_walk_tile_ready  (a_walk_tile_ready[i]),
-        .walk_lane_tile        (walk_a_tile),
-        .walk_lane_row         (walk_a_rows[i]),
-        .lane_spm_req_valid    (array_spm_a_valid[i]),
-        .spm_lane_req_ready    (spm_array_a_ready[i]),
-        .lane_spm_req          (array_spm_a_req[i]),
-        .spm_lane_rsp          (spm_array_a_rsp[i]),
-        .trans_lane_req_valid  (ta_lane_req_valid[i]),
-        .trans_lane_req_addr   (ta_lane_req_addr[i]),
-        .lane_trans_req_ready  (a_trans_req_ready[i]),
-        .lane_trans_rsp_valid  (a_trans_rsp_valid[i]),
-        .lane_issue_block_valid(a_issue_block_valid[i]),
-        .issue_lane_block_ready(issue_a_block_ready),
-        .lane_issue_block_data (a_issue_block_data[i]),
-        .lane_issue_block_scale(a_issue_block_scale[i]),
-        .lane_issue_fill       (a_issue_fill[i]),
-        .lane_idle             (a_lane_idle[i])
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .flush                    (flush),
+        .walk_lane_tile_valid     (walk_a_tile_valid),
+        .lane_walk_tile_ready     (a_walk_tile_ready[i]),
+        .walk_lane_tile           (walk_a_tile),
+        .walk_lane_row            (walk_a_rows[i]),
+        .lane_spm_req_valid       (array_spm_a_valid[i]),
+        .spm_lane_req_ready       (spm_array_a_ready[i]),
+        .lane_spm_req             (array_spm_a_req[i]),
+        .spm_lane_rsp             (spm_array_a_rsp[i]),
+        .lane_spm_second_req_valid(a_second_req_valid[i]),
+        .spm_lane_second_req_ready(a_second_req_ready[i]),
+        .lane_spm_second_req      (a_second_req[i]),
+        .spm_lane_second_rsp      (a_second_rsp[i]),
+        .trans_lane_req_valid     (ta_lane_req_valid[i]),
+        .trans_lane_req_addr      (ta_lane_req_addr[i]),
+        .lane_trans_req_ready     (a_trans_req_ready[i]),
+        .lane_trans_rsp_valid     (a_trans_rsp_valid[i]),
+        .lane_issue_block_valid   (a_issue_block_valid[i]),
+        .issue_lane_block_ready   (issue_a_block_ready),
+        .lane_issue_block_data    (a_issue_block_data[i]),
+        .lane_issue_block_scale   (a_issue_block_scale[i]),
+        .lane_issue_fill          (a_issue_fill[i]),
+        .lane_idle                (a_lane_idle[i])
     );
   end
 
@@ -255,34 +261,34 @@ module dv_array
         .SHARED      (TRAINING),
         .SHARED_DEPTH(B_TRANS_DEPTH)
     ) u_lane (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .flush                 (flush),
-        .walk_lane_tile_valid  (walk_b_tile_valid),
-        .lane_walk_tile_ready  (b_walk_tile_ready[j]),
-        .walk_lane_tile        (walk_b_tile),
-        .walk_lane_row         ('0),
-        .lane_spm_req_valid    (array_spm_b_valid[j]),
-        .spm_lane_req_ready    (spm_array_b_ready[j]),
-        .lane_spm_req          (array_spm_b_req[j]),
-        .spm_lane_rsp          (spm_array_b_rsp[j]),
-        .trans_lane_req_valid  (tb_lane_req_valid[j]),
-        .trans_lane_req_addr   (tb_lane_req_addr[j]),
-        .lane_trans_req_ready  (b_trans_req_ready[j]),
-        .lane_trans_rsp_valid  (b_trans_rsp_valid[j]),
-        .lane_issue_block_valid(b_issue_block_valid[j]),
-        .issue_lane_block_ready(issue_b_block_ready),
-        .lane_issue_block_data (b_issue_block_data[j]),
-        .lane_issue_block_scale(b_issue_block_scale[j]),
-        .lane_issue_fill       (b_issue_fill[j]),
-        .lane_idle             (b_lane_idle[j])
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .flush                    (flush),
+        .walk_lane_tile_valid     (walk_b_tile_valid),
+        .lane_walk_tile_ready     (b_walk_tile_ready[j]),
+        .walk_lane_tile           (walk_b_tile),
+        .walk_lane_row            ('0),
+        .lane_spm_req_valid       (array_spm_b_valid[j]),
+        .spm_lane_req_ready       (spm_array_b_ready[j]),
+        .lane_spm_req             (array_spm_b_req[j]),
+        .spm_lane_rsp             (spm_array_b_rsp[j]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .lane_spm_second_req_valid(),
+        .spm_lane_second_req_ready(1'b0),
+        .lane_spm_second_req      (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .spm_lane_second_rsp      ('0),
+        .trans_lane_req_valid     (tb_lane_req_valid[j]),
+        .trans_lane_req_addr      (tb_lane_req_addr[j]),
+        .lane_trans_req_ready     (b_trans_req_ready[j]),
+        .lane_trans_rsp_valid     (b_trans_rsp_valid[j]),
+        .lane_issue_block_valid   (b_issue_block_valid[j]),
+        .issue_lane_block_ready   (issue_b_block_ready),
+        .lane_issue_block_data    (b_issue_block_data[j]),
+        .lane_issue_block_scale   (b_issue_block_scale[j]),
+        .lane_issue_fill          (b_issue_fill[j]),
+        .lane_idle                (b_lane_idle[j])
     );
-  end
-
-  // Second A ports. The lanes do not use them yet, so they stay idle.
-  for (genvar i = 0; i < ROWS; i++) begin : g_a_second_idle
-    assign a_second_req_valid[i] = 1'b0;
-    assign a_second_req[i]       = '0;
   end
 
   // Second reload and drain ports, idle until the reload and the writer

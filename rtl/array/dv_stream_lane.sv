@@ -10,15 +10,11 @@ module dv_stream_lane
     parameter int unsigned TILE_DEPTH = 4,
     parameter bit SHARED = 1'b0,
     parameter int unsigned SHARED_DEPTH = 4,
+    parameter bit SECOND = 1'b0,
+    localparam int unsigned PORTS = SECOND ? 2 : 1,
+    localparam int unsigned SCALE_PORT = PORTS - 1,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
-    // Reservations hold the tags in flight to the sum of the depths. A power
-    // of two keeps every read of the tag FIFO inside it.
-    localparam int unsigned TAG_DEPTH = 2 ** $clog2(
-        DATA_DEPTH + SCALE_DEPTH + (SHARED ? SHARED_DEPTH : 0)
-    ),
-    localparam int unsigned TAG_W = SHARED ? 2 : 1,
-    localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1),
-    localparam int unsigned SCALE_COUNT_W = $clog2(SCALE_DEPTH + 1)
+    localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -30,10 +26,14 @@ module dv_stream_lane
     output logic                            lane_spm_req_valid,
     input  logic                            spm_lane_req_ready,
     output dv_spm_req_t                     lane_spm_req,
-    // A read port gets no write commits
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dv_spm_rsp_t                     spm_lane_rsp,
+    output logic                            lane_spm_second_req_valid,
+    // Lanes with one port leave the second unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                            spm_lane_second_req_ready,
+    input  dv_spm_rsp_t                     spm_lane_second_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    output dv_spm_req_t                     lane_spm_second_req,
     // Transpose reads use the port in the training build only
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            trans_lane_req_valid,
@@ -49,10 +49,6 @@ module dv_stream_lane
     output logic                            lane_idle
 );
 
-  localparam logic [TAG_W-1:0] TAG_DATA = TAG_W'(0);
-  localparam logic [TAG_W-1:0] TAG_SCALE = TAG_W'(1);
-  localparam logic [TAG_W-1:0] TAG_SHARED = TAG_W'(2);
-
   // Per-lane tile command
   typedef struct packed {
     logic                   active;
@@ -67,88 +63,77 @@ module dv_stream_lane
     logic                   wide;
   } lane_tile_t;
 
-  lane_tile_t                      tile_mem_q          [TILE_DEPTH];
-  logic        [     TILE_PTR_W:0] tile_wr_ptr_q;
-  logic        [     TILE_PTR_W:0] tile_data_ptr_q;
-  logic        [     TILE_PTR_W:0] tile_scale_ptr_q;
-  logic        [     TILE_PTR_W:0] tile_unpack_ptr_q;
-  logic                            tile_push;
-  lane_tile_t                      tile_new;
+  lane_tile_t                     tile_mem_q        [TILE_DEPTH];
+  logic        [    TILE_PTR_W:0] tile_wr_ptr_q;
+  logic        [    TILE_PTR_W:0] tile_scale_ptr_q;
+  logic        [    TILE_PTR_W:0] tile_unpack_ptr_q;
+  logic                           tile_push;
+  lane_tile_t                     tile_new;
   // Rows start on an 8-byte boundary
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [   SPM_ADDR_W-1:0] tile_row_addr;
+  logic        [  SPM_ADDR_W-1:0] tile_row_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data walk of each port
+  logic        [    TILE_PTR_W:0] tile_data_ptr_q   [     PORTS];
+  logic        [     WORDS_W-1:0] data_count_q      [     PORTS];
+  logic        [       PORTS-1:0] data_req_want;
+  logic        [       PORTS-1:0] data_take;
+  logic        [       PORTS-1:0] data_credit;
+  logic        [ SPM_WADDR_W-1:0] data_addr         [     PORTS];
 
   // Each walker reads its own fields of the tile
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_tile_t                      data_tile;
+  lane_tile_t                     scale_tile;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            data_tile_valid;
-  logic        [      WORDS_W-1:0] data_count_q;
-  logic                            data_req_want;
-  logic                            data_tile_end;
+  logic                           scale_tile_valid;
+  logic                           scale_started_q;
+  logic        [ SPM_WADDR_W-1:0] scale_word_q;
+  logic signed [    BLOCKS_W+1:0] scale_left_q;
+  logic signed [    BLOCKS_W+1:0] scale_left_now;
+  logic        [ SPM_WADDR_W-1:0] scale_word_now;
+  logic signed [    BLOCKS_W+1:0] scale_left_next;
+  logic                           scale_req_want;
+  logic                           scale_tile_end;
+  logic                           scale_take;
+  logic        [    TILE_PTR_W:0] scale_lead;
+  logic                           scale_ahead;
 
+  // Port outputs
+  logic        [       PORTS-1:0] port_req_valid;
+  dv_spm_req_t                    port_req          [     PORTS];
+  dv_spm_rsp_t                    port_rsp          [     PORTS];
+  logic        [       PORTS-1:0] port_req_ready;
+  logic        [       PORTS-1:0] port_scale_take;
+  logic        [       PORTS-1:0] port_data_valid;
+  logic        [  SPM_WORD_W-1:0] port_data_word    [     PORTS];
+  logic        [       PORTS-1:0] port_data_pop;
+  logic        [DATA_COUNT_W-1:0] port_data_count   [     PORTS];
+  logic        [DATA_COUNT_W-1:0] port_data_resv    [     PORTS];
+  logic        [       PORTS-1:0] port_data_quiet;
+  logic        [       PORTS-1:0] port_scale_valid;
+  logic        [  SPM_WORD_W-1:0] port_scale_word   [     PORTS];
+  logic        [       PORTS-1:0] port_idle;
+  logic        [  DATA_COUNT_W:0] held_words;
+
+  // Unpacker side
+  logic                           pick_second_q;
+  logic                           pick;
+  logic                           data_valid;
+  logic        [  SPM_WORD_W-1:0] data_word;
+  logic                           data_pop;
+  logic                           scale_valid;
+  logic        [  SPM_WORD_W-1:0] scale_word;
+  logic                           scale_pop;
+  logic        [  DATA_COUNT_W:0] fill_words;
+
+  logic                           unpack_tile_valid;
   // Each walker reads its own fields of the tile
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_tile_t                      scale_tile;
+  lane_tile_t                     unpack_tile;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            scale_tile_valid;
-  logic                            scale_started_q;
-  logic        [  SPM_WADDR_W-1:0] scale_word_q;
-  logic signed [     BLOCKS_W+1:0] scale_left_q;
-  logic signed [     BLOCKS_W+1:0] scale_left_now;
-  logic        [  SPM_WADDR_W-1:0] scale_word_now;
-  logic signed [     BLOCKS_W+1:0] scale_left_next;
-  logic                            scale_req_want;
-  logic                            scale_tile_end;
-
-  logic                            req_valid_q;
-  logic        [  SPM_WADDR_W-1:0] req_addr_q;
-  logic                            req_load;
-  logic                            req_take_scale;
-  logic                            req_take_data;
-  logic                            req_take_shared;
-  logic        [     TILE_PTR_W:0] scale_lead;
-  logic                            scale_ahead;
-  logic                            data_first;
-
-  logic        [ DATA_COUNT_W-1:0] data_resv_q;
-  logic        [SCALE_COUNT_W-1:0] scale_resv_q;
-  logic                            data_credit;
-  logic                            scale_credit;
-
-  logic                            tag_out_valid;
-  logic        [        TAG_W-1:0] tag_out;
-  logic        [        TAG_W-1:0] tag_in;
-  // Room is reserved before the read, and the checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            tag_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Room is reserved before the read, and the checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            data_fifo_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            data_fifo_valid;
-  logic                            data_fifo_pop;
-  logic        [ DATA_COUNT_W-1:0] data_fifo_count;
-  logic        [ DATA_COUNT_W-1:0] fill_words;
-  logic        [   SPM_WORD_W-1:0] data_fifo_data;
-  // Room is reserved before the read, and the checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            scale_fifo_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            scale_fifo_valid;
-  logic                            scale_fifo_pop;
-  logic        [   SPM_WORD_W-1:0] scale_fifo_data;
-
-  logic                            unpack_tile_valid;
-  // Each walker reads its own fields of the tile
-  /* verilator lint_off UNUSEDSIGNAL */
-  lane_tile_t                      unpack_tile;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            unpack_tile_done;
-  logic                            unpack_idle;
+  logic                           unpack_tile_done;
+  logic                           unpack_idle;
 
   // Accept tiles and place this lane's row
   assign tile_push = walk_lane_tile_valid && lane_walk_tile_ready;
@@ -180,12 +165,59 @@ module dv_stream_lane
     end
   end
 
-  // Data words of the row
-  assign data_tile_valid = (tile_data_ptr_q != tile_wr_ptr_q);
-  assign data_tile = tile_mem_q[tile_data_ptr_q[TILE_PTR_W-1:0]];
-  assign data_req_want = !flush && data_tile_valid && data_tile.active;
-  assign data_tile_end = data_tile_valid &&
-      (!data_tile.active || (req_take_data && (data_count_q == data_tile.row_words - 1'b1)));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_wr_ptr_q     <= '0;
+      tile_unpack_ptr_q <= '0;
+    end else if (flush) begin
+      tile_wr_ptr_q     <= '0;
+      tile_unpack_ptr_q <= '0;
+    end else begin
+      if (tile_push) begin
+        tile_wr_ptr_q <= tile_wr_ptr_q + 1'b1;
+      end
+      if (unpack_tile_done) begin
+        tile_unpack_ptr_q <= tile_unpack_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Walk the data words of each row. With a second port, port p reads the
+  // words of a row whose index has parity p.
+  for (genvar p = 0; p < PORTS; p++) begin : g_data_walk
+    // Each walker reads its own fields of the tile
+    /* verilator lint_off UNUSEDSIGNAL */
+    lane_tile_t             data_tile;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                   data_tile_valid;
+    logic                   data_left;
+    logic                   data_tile_end;
+    logic       [WORDS_W:0] data_count_next;
+
+    assign data_tile_valid = (tile_data_ptr_q[p] != tile_wr_ptr_q);
+    assign data_tile = tile_mem_q[tile_data_ptr_q[p][TILE_PTR_W-1:0]];
+    assign data_left = (data_count_q[p] < data_tile.row_words);
+    assign data_count_next = {1'b0, data_count_q[p]} + (WORDS_W + 1)'(PORTS);
+    assign data_req_want[p] = !flush && data_tile_valid && data_tile.active && data_left;
+    assign data_tile_end = data_tile_valid && (!data_tile.active || !data_left ||
+        (data_take[p] && (data_count_next >= {1'b0, data_tile.row_words})));
+    assign data_addr[p] = data_tile.row_word + SPM_WADDR_W'(data_count_q[p]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tile_data_ptr_q[p] <= '0;
+        data_count_q[p]    <= WORDS_W'(p);
+      end else if (flush) begin
+        tile_data_ptr_q[p] <= '0;
+        data_count_q[p]    <= WORDS_W'(p);
+      end else if (data_tile_end) begin
+        tile_data_ptr_q[p] <= tile_data_ptr_q[p] + 1'b1;
+        data_count_q[p]    <= WORDS_W'(p);
+      end else if (data_take[p]) begin
+        data_count_q[p] <= data_count_next[WORDS_W-1:0];
+      end
+    end
+  end
 
   // Scale words of the row, walked by blocks left to cover
   assign scale_tile_valid = (tile_scale_ptr_q != tile_wr_ptr_q);
@@ -196,148 +228,125 @@ module dv_stream_lane
       (BLOCKS_W + 2)'(32) : (BLOCKS_W + 2)'(6'd32 - {1'b0, scale_tile.scale_addr[4:0]}));
   assign scale_req_want = !flush && scale_tile_valid && scale_tile.active && (scale_tile.fmt != FMT_BF16);
   assign scale_tile_end = scale_tile_valid &&
-      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (req_take_scale && (scale_left_next <= 0)));
+      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_take && (scale_left_next <= 0)));
+  assign scale_take = port_scale_take[SCALE_PORT];
 
-  // Pick one request, scales first
-  assign data_credit = (data_resv_q != DATA_COUNT_W'(DATA_DEPTH));
-  assign scale_credit = (scale_resv_q != SCALE_COUNT_W'(SCALE_DEPTH));
-  assign req_load = !req_valid_q || spm_lane_req_ready;
-
-  // Read a later tile's scales only in cycles the data walk leaves free. At a
-  // job start every lane would otherwise spend its first reads on the scales
-  // of four tiles, and the lanes meet on the same banks before their first
-  // block is in.
-  assign scale_lead = tile_scale_ptr_q - tile_data_ptr_q;
+  // Read a later tile's scales only in cycles the data walk of the scale
+  // port leaves free. At a job start every lane would otherwise spend its
+  // first reads on the scales of four tiles, and the lanes meet on the same
+  // banks before their first block is in.
+  assign scale_lead = tile_scale_ptr_q - tile_data_ptr_q[SCALE_PORT];
   assign scale_ahead = (scale_lead != '0) && !scale_lead[TILE_PTR_W];
-  assign data_first = scale_ahead && data_req_want && data_credit;
-  assign req_take_scale = req_load && scale_req_want && scale_credit && !data_first;
-  assign req_take_data = req_load && !req_take_scale && data_req_want && data_credit;
-
-  // Lend the port to the transpose stage when the lane has no read of its own
-  assign lane_trans_req_ready = SHARED && req_load && !(scale_req_want && scale_credit) &&
-      !(data_req_want && data_credit);
-  assign req_take_shared = lane_trans_req_ready && trans_lane_req_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= req_take_scale || req_take_data || req_take_shared;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_take_scale) begin
-      req_addr_q <= scale_word_now;
-    end else if (req_take_data) begin
-      req_addr_q <= data_tile.row_word + SPM_WADDR_W'(data_count_q);
-    end else if (req_take_shared) begin
-      req_addr_q <= trans_lane_req_addr;
-    end
-  end
-
-  assign lane_spm_req_valid = req_valid_q;
-  always_comb begin
-    lane_spm_req       = '0;
-    lane_spm_req.addr  = req_addr_q;
-    lane_spm_req.write = 1'b0;
-  end
-
-  // Walk pointers and counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tile_wr_ptr_q     <= '0;
-      tile_data_ptr_q   <= '0;
-      tile_scale_ptr_q  <= '0;
-      tile_unpack_ptr_q <= '0;
-      data_count_q      <= '0;
-      scale_started_q   <= 1'b0;
-      scale_word_q      <= '0;
-      scale_left_q      <= '0;
+      tile_scale_ptr_q <= '0;
+      scale_started_q  <= 1'b0;
+      scale_word_q     <= '0;
+      scale_left_q     <= '0;
     end else if (flush) begin
-      tile_wr_ptr_q     <= '0;
-      tile_data_ptr_q   <= '0;
-      tile_scale_ptr_q  <= '0;
-      tile_unpack_ptr_q <= '0;
-      data_count_q      <= '0;
-      scale_started_q   <= 1'b0;
-    end else begin
-      if (tile_push) begin
-        tile_wr_ptr_q <= tile_wr_ptr_q + 1'b1;
-      end
-      if (data_tile_end) begin
-        tile_data_ptr_q <= tile_data_ptr_q + 1'b1;
-        data_count_q    <= '0;
-      end else if (req_take_data) begin
-        data_count_q <= data_count_q + 1'b1;
-      end
-      if (scale_tile_end) begin
-        tile_scale_ptr_q <= tile_scale_ptr_q + 1'b1;
-        scale_started_q  <= 1'b0;
-      end else if (req_take_scale) begin
-        scale_started_q <= 1'b1;
-        scale_word_q    <= scale_word_now + 1'b1;
-        scale_left_q    <= scale_left_next;
-      end
-      if (unpack_tile_done) begin
-        tile_unpack_ptr_q <= tile_unpack_ptr_q + 1'b1;
-      end
+      tile_scale_ptr_q <= '0;
+      scale_started_q  <= 1'b0;
+    end else if (scale_tile_end) begin
+      tile_scale_ptr_q <= tile_scale_ptr_q + 1'b1;
+      scale_started_q  <= 1'b0;
+    end else if (scale_take) begin
+      scale_started_q <= 1'b1;
+      scale_word_q    <= scale_word_now + 1'b1;
+      scale_left_q    <= scale_left_next;
     end
   end
 
-  // Reserve FIFO room for every read in flight
+  // Read ports. The first carries the transpose stage's reads, the last the
+  // scales.
+  assign port_req_ready[0] = spm_lane_req_ready;
+  assign port_rsp[0] = spm_lane_rsp;
+  assign lane_spm_req_valid = port_req_valid[0];
+  assign lane_spm_req = port_req[0];
+  if (SECOND) begin : g_second
+    assign port_req_ready[1] = spm_lane_second_req_ready;
+    assign port_rsp[1] = spm_lane_second_rsp;
+    assign lane_spm_second_req_valid = port_req_valid[1];
+    assign lane_spm_second_req = port_req[1];
+  end else begin : g_one
+    assign lane_spm_second_req_valid = 1'b0;
+    assign lane_spm_second_req = '0;
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    // Only the first port lends itself to the transpose stage
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic shared_ready;
+    logic shared_rsp_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dv_stream_port #(
+        .DATA_DEPTH  (DATA_DEPTH),
+        .SCALE_DEPTH (SCALE_DEPTH),
+        .SCALES      (p == SCALE_PORT),
+        .SHARED      (SHARED && (p == 0)),
+        .SHARED_DEPTH(SHARED_DEPTH)
+    ) u_port (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .data_want         (data_req_want[p]),
+        .data_addr         (data_addr[p]),
+        .data_take         (data_take[p]),
+        .data_credit       (data_credit[p]),
+        .scale_want        ((p == SCALE_PORT) && scale_req_want),
+        .scale_addr        (scale_word_now),
+        .scale_defer       (scale_ahead),
+        .scale_pop         (scale_pop),
+        .shared_valid      (trans_lane_req_valid),
+        .shared_addr       (trans_lane_req_addr),
+        .scale_take        (port_scale_take[p]),
+        .shared_ready      (shared_ready),
+        .shared_rsp_valid  (shared_rsp_valid),
+        .port_spm_req_valid(port_req_valid[p]),
+        .spm_port_req_ready(port_req_ready[p]),
+        .port_spm_req      (port_req[p]),
+        .spm_port_rsp      (port_rsp[p]),
+        .data_valid        (port_data_valid[p]),
+        .data_word         (port_data_word[p]),
+        .data_pop          (port_data_pop[p]),
+        .data_count        (port_data_count[p]),
+        .data_resv         (port_data_resv[p]),
+        .scale_valid       (port_scale_valid[p]),
+        .scale_word        (port_scale_word[p]),
+        .port_idle         (port_idle[p])
+    );
+
+    if (p == 0) begin : g_shared
+      assign lane_trans_req_ready = shared_ready;
+      assign lane_trans_rsp_valid = shared_rsp_valid;
+    end
+
+    // Quiet once no data read is left to make and none is in flight
+    assign port_data_quiet[p] = (port_data_resv[p] == port_data_count[p]) && !(data_req_want[p] && data_credit[p]);
+
+    // Pop every word on abort, and otherwise the port that holds the next
+    // word of the row
+    assign port_data_pop[p]   = flush ? port_data_valid[p] : (data_pop && (pick == (p == 1)));
+  end
+
+  // Put the words of a row back in order. The pick restarts at the first
+  // port with every row.
+  assign pick = SECOND && pick_second_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_resv_q  <= '0;
-      scale_resv_q <= '0;
-    end else begin
-      if (req_take_data != data_fifo_pop) begin
-        data_resv_q <= req_take_data ? data_resv_q + 1'b1 : data_resv_q - 1'b1;
-      end
-      if (req_take_scale != scale_fifo_pop) begin
-        scale_resv_q <= req_take_scale ? scale_resv_q + 1'b1 : scale_resv_q - 1'b1;
-      end
+      pick_second_q <= 1'b0;
+    end else if (flush || unpack_tile_done) begin
+      pick_second_q <= 1'b0;
+    end else if (data_pop) begin
+      pick_second_q <= !pick_second_q;
     end
   end
 
-  // Remember the kind of every read in flight
-  assign tag_in = req_take_scale ? TAG_SCALE : (req_take_data ? TAG_DATA : TAG_SHARED);
-
-  dv_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) u_tag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (req_take_scale || req_take_data || req_take_shared),
-      .in_ready (tag_in_ready),
-      .in_data  (tag_in),
-      .out_valid(tag_out_valid),
-      .out_ready(spm_lane_rsp.rvalid),
-      .out_data (tag_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Hand the transpose stage its words
-  assign lane_trans_rsp_valid = SHARED && spm_lane_rsp.rvalid && (tag_out == TAG_SHARED);
-
-  // Returned words
-  dv_fifo #(
-      .WIDTH(SPM_WORD_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (spm_lane_rsp.rvalid && (tag_out == TAG_DATA)),
-      .in_ready (data_fifo_in_ready),
-      .in_data  (spm_lane_rsp.rdata),
-      .out_valid(data_fifo_valid),
-      .out_ready(data_fifo_pop),
-      .out_data (data_fifo_data),
-      .count    (data_fifo_count)
-  );
+  assign data_valid  = port_data_valid[pick];
+  assign data_word   = port_data_word[pick];
+  assign scale_valid = port_scale_valid[SCALE_PORT];
+  assign scale_word  = port_scale_word[SCALE_PORT];
 
   // Hold words for about six more K-steps, one read's round trip through the
   // scratchpad, before the first K-step from an idle array. MXINT8 and BF16
@@ -346,31 +355,17 @@ module dv_stream_lane
   always_comb begin
     case (unpack_tile.fmt)
       FMT_MXINT8, FMT_BF16: fill_words = '0;
-      default:              fill_words = DATA_COUNT_W'(3);
+      default:              fill_words = (DATA_COUNT_W + 1)'(3);
     endcase
+    held_words = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      held_words = held_words + (DATA_COUNT_W + 1)'(port_data_count[p]);
+    end
   end
 
   // Report the read-ahead filled, or complete once no data read is left to
   // make and none is in flight
-  assign lane_issue_fill = (data_fifo_count >= fill_words) ||
-      ((data_resv_q == data_fifo_count) && !(data_req_want && data_credit));
-
-  dv_fifo #(
-      .WIDTH(SPM_WORD_W),
-      .DEPTH(SCALE_DEPTH)
-  ) u_scale_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (spm_lane_rsp.rvalid && (tag_out == TAG_SCALE)),
-      .in_ready (scale_fifo_in_ready),
-      .in_data  (spm_lane_rsp.rdata),
-      .out_valid(scale_fifo_valid),
-      .out_ready(scale_fifo_pop),
-      .out_data (scale_fifo_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign lane_issue_fill = (held_words >= fill_words) || (&port_data_quiet);
 
   // Cut words into blocks
   assign unpack_tile_valid = !flush && (tile_unpack_ptr_q != tile_wr_ptr_q);
@@ -390,12 +385,12 @@ module dv_stream_lane
       .tile_start       (unpack_tile.start),
       .tile_scale_offset(unpack_tile.scale_addr[4:0]),
       .tile_done        (unpack_tile_done),
-      .data_valid       (data_fifo_valid),
-      .data_word        (data_fifo_data),
-      .data_pop         (data_fifo_pop),
-      .scale_valid      (scale_fifo_valid),
-      .scale_word       (scale_fifo_data),
-      .scale_pop        (scale_fifo_pop),
+      .data_valid       (data_valid),
+      .data_word        (data_word),
+      .data_pop         (data_pop),
+      .scale_valid      (scale_valid),
+      .scale_word       (scale_word),
+      .scale_pop        (scale_pop),
       .block_valid      (lane_issue_block_valid),
       .block_ready      (issue_lane_block_ready),
       .block_data       (lane_issue_block_data),
@@ -403,7 +398,6 @@ module dv_stream_lane
       .unpack_idle      (unpack_idle)
   );
 
-  assign lane_idle = !req_valid_q && !tag_out_valid && (data_resv_q == '0) && (scale_resv_q == '0) &&
-      (tile_wr_ptr_q == tile_unpack_ptr_q) && unpack_idle;
+  assign lane_idle = (&port_idle) && (tile_wr_ptr_q == tile_unpack_ptr_q) && unpack_idle;
 
 endmodule

@@ -1,6 +1,7 @@
 dv/bind/array/dv_array_checker.sv
 dv/bind/array/dv_array_writer_checker.sv
 dv/bind/array/dv_stream_lane_checker.sv
+dv/bind/array/dv_stream_port_checker.sv
 dv/bind/array/dv_stream_transpose_checker.sv
 dv/bind/array/dv_array_bind.sv
 dv/bind/array/dv_array_cover.sv

@@ -39,21 +39,33 @@ bind dv_array dv_array_checker #(
 );
 
 bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .flush             (flush),
+    .unpack_tile_valid (unpack_tile_valid),
+    .unpack_tile_active(unpack_tile.active),
+    .unpack_tile_words (unpack_tile.row_words),
+    .unpack_tile_done  (unpack_tile_done),
+    .data_pop          (data_pop),
+    .data_valid        (data_valid)
+);
+
+bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .lane_spm_req_valid (lane_spm_req_valid),
-    .spm_lane_req_ready (spm_lane_req_ready),
-    .lane_spm_req       (lane_spm_req),
+    .port_spm_req_valid (port_spm_req_valid),
+    .spm_port_req_ready (spm_port_req_ready),
+    .port_spm_req       (port_spm_req),
     .tag_in_ready       (tag_in_ready),
-    .tag_push           (req_take_scale || req_take_data || req_take_shared),
+    .tag_push           (tag_push),
     .data_fifo_in_ready (data_fifo_in_ready),
-    .data_fifo_push     (spm_lane_rsp.rvalid && (tag_out == TAG_DATA)),
+    .data_fifo_push     (data_push),
     .scale_fifo_in_ready(scale_fifo_in_ready),
-    .scale_fifo_push    (spm_lane_rsp.rvalid && (tag_out == TAG_SCALE)),
+    .scale_fifo_push    (scale_push),
     .tag_out_valid      (tag_out_valid),
-    .rsp_rvalid         (spm_lane_rsp.rvalid),
+    .rsp_rvalid         (spm_port_rsp.rvalid),
     .data_resv          (32'(data_resv_q)),
-    .data_fifo_count    (32'(data_fifo_count))
+    .data_fifo_count    (32'(data_count))
 );
 
 bind dv_stream_transpose dv_stream_transpose_checker #(

@@ -1,50 +1,44 @@
 // Streamer lane checker
 
 module dv_stream_lane_checker
-  import dv_pkg::*;
+  import dv_array_pkg::WORDS_W;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        lane_spm_req_valid,
-    input logic        spm_lane_req_ready,
-    input dv_spm_req_t lane_spm_req,
-    input logic        tag_in_ready,
-    input logic        tag_push,
-    input logic        data_fifo_in_ready,
-    input logic        data_fifo_push,
-    input logic        scale_fifo_in_ready,
-    input logic        scale_fifo_push,
-    input logic        tag_out_valid,
-    input logic        rsp_rvalid,
-    input int unsigned data_resv,
-    input int unsigned data_fifo_count
+    input logic               clk,
+    input logic               rst_n,
+    input logic               flush,
+    input logic               unpack_tile_valid,
+    input logic               unpack_tile_active,
+    input logic [WORDS_W-1:0] unpack_tile_words,
+    input logic               unpack_tile_done,
+    input logic               data_pop,
+    input logic               data_valid
 );
 
-  // Hold a read until the scratchpad takes it
-  a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_spm_req_valid && !spm_lane_req_ready |=> lane_spm_req_valid && $stable(
-      lane_spm_req
-  ));
+  int unsigned pops_q;
 
-  // Only read
-  a_req_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_spm_req_valid |-> !lane_spm_req.write);
+  // Count the words popped for the row being unpacked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pops_q <= 0;
+    end else if (flush || unpack_tile_done) begin
+      pops_q <= 0;
+    end else if (data_pop) begin
+      pops_q <= pops_q + 1;
+    end
+  end
 
-  // Reserved room is always there
-  a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready);
-  a_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n) data_fifo_push |-> data_fifo_in_ready);
-  a_scale_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scale_fifo_push |-> scale_fifo_in_ready);
+  // Pop only words that are there
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) data_pop |-> data_valid);
 
-  // Reserve room for every word held, so that equal counts mean no data read in flight
-  a_data_resv_covers_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) data_resv >= data_fifo_count);
+  // A row takes exactly the words its walk reads, which keeps the two ports'
+  // words in step
+  a_row_words :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      unpack_tile_done && unpack_tile_active |-> (pops_q + 32'(data_pop)) == 32'(unpack_tile_words));
 
-  // Return data only for reads in flight
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_rvalid |-> tag_out_valid);
+  // An inactive row takes no word
+  a_idle_row :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) unpack_tile_valid && !unpack_tile_active |-> !data_pop);
 
 endmodule
