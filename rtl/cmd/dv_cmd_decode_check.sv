@@ -220,11 +220,9 @@ module dv_cmd_decode_check
         info_next_s2.target = QUEUE_ARRAY;
         info_next_s2.chk.reserved = hdr_reserved || hdr.irq || (gemm.reserved != '0) ||
             (gemm.reserved_out_pitch != '0) || (gemm.reserved_b_pitch != '0) ||
-            (gemm.reserved_a_pitch != '0) || (gemm.reserved_out != '0) ||
-            (gemm.reserved_b_scale != '0) || (gemm.reserved_b != '0) ||
+            (gemm.reserved_idx_pitch != '0) || (gemm.reserved_idx_addr != '0) ||
             (gemm.reserved_a_scale != '0) || (gemm.reserved_a != '0) ||
-            (gemm.reserved_k != '0) || (gemm.reserved_mode != '0) ||
-            (gemm.reserved_out_kind != '0);
+            (gemm.reserved_k != '0) || (gemm.reserved_mode != '0) || gemm.reserved_out_kind;
         info_next_s2.chk.training = !TRAINING && ((gemm.out_kind == OUT_MEM) ||
             (gemm.fmt_a == FMT_BF16) || (gemm.fmt_b == FMT_BF16) || gemm.trans_a || gemm.trans_b);
         info_next_s2.chk.format = dv_cmd_pair_bad(gemm.fmt_a, gemm.fmt_b) || (
@@ -310,11 +308,10 @@ module dv_cmd_decode_check
         info_next_s2.chk.reserved = hdr_reserved || hdr.irq ||
             (conv.reserved_out_pitch != '0) || (conv.reserved_w_pitch != '0) ||
             (conv.reserved_pixel_pitch != '0) || (conv.reserved_out != '0) ||
-            (conv.reserved_w_scale != '0) || (conv.reserved_w != '0) ||
-            (conv.reserved_ifm_scale != '0) || (conv.reserved_ifm != '0) ||
+            (conv.reserved_idx_pitch != '0) || (conv.reserved_idx_addr != '0) ||
             conv.reserved_pad || conv.reserved_stride ||
             conv.reserved_kernel_w || conv.reserved_kernel_h ||
-            (conv.reserved_panel != '0) || (conv.reserved_out_kind != '0);
+            (conv.reserved_panel != '0) || conv.reserved_out_kind;
         info_next_s2.chk.training = !TRAINING && ((conv.out_kind == OUT_MEM) ||
             (conv.fmt_a == FMT_BF16) || (conv.fmt_b == FMT_BF16));
         info_next_s2.chk.format = dv_cmd_pair_bad(conv.fmt_a, conv.fmt_b);
