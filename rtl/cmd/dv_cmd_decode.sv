@@ -211,6 +211,7 @@ module dv_cmd_decode
       .load_s8(load_s8),
       .slot_s2(slot_s2),
       .plane_mem_s4(info_s4.plane.mem),
+      .plane_taps_s4(info_s4.plane.taps),
       .plane_bytes_s4(info_s4.plane.bytes),
       .pixels_s6(info_s6.pixels),
       .pixels_span_s6(pixels_span_s6),

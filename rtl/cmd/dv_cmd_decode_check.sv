@@ -38,6 +38,16 @@ module dv_cmd_decode_check
     return ((SLOT_TAIL_W'({elems, 1'b0}) + SLOT_TAIL_W'(31)) >> 5) << 5;
   endfunction
 
+  // Bytes of the given number of compressed blocks, 16 stored elements each
+  function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_sparse_bytes(input logic [11:0] blocks,
+                                                                 input dv_fmt_e fmt);
+    case (fmt)
+      FMT_E3M2, FMT_E2M3: return (SLOT_TAIL_W'(blocks) << 3) + (SLOT_TAIL_W'(blocks) << 2);
+      FMT_E2M1: return SLOT_TAIL_W'(blocks) << 3;
+      default: return SLOT_TAIL_W'(blocks) << 4;
+    endcase
+  endfunction
+
   // Bytes of packed MX elements of one quantizer row
   function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_pack_bytes(input logic [15:0] elems,
                                                                input dv_fmt_e fmt);
@@ -103,6 +113,18 @@ module dv_cmd_decode_check
     logic [15:0] conv_rows_m1;
     logic [11:0] conv_blocks;
     logic [SLOT_TAIL_W-1:0] weight_bytes;
+    logic [11:0] gemm_blocks;
+    logic [SLOT_TAIL_W-1:0] sparse_row_bytes;
+    logic [SLOT_TAIL_W-1:0] sparse_tap_bytes;
+    logic [4:0] taps_low;
+    logic [4:0] tap_blocks_low;
+    logic [4:0] sparse_row_pad;
+    logic [SLOT_TAIL_W-1:0] conv_row_bytes;
+    logic [SLOT_TAIL_W-1:0] conv_tail_bytes;
+    logic [SPM_ADDR_W-1:0] gemm_idx_addr;
+    logic [SPM_ADDR_W-1:0] gemm_idx_pitch;
+    logic [SPM_ADDR_W-1:0] conv_idx_addr;
+    logic [SPM_ADDR_W-1:0] conv_idx_pitch;
     logic [15:0] quant_lines;
     logic [15:0] quant_elems;
     logic [SLOT_TAIL_W-1:0] vec_row_bytes;
@@ -133,6 +155,23 @@ module dv_cmd_decode_check
     conv_rows_m1 = depthwise ? 16'(taps_m1) : conv.c_out - 16'd1;
     conv_blocks = 12'((17'(conv.c_in) + 17'd31) >> 5);
     weight_bytes = dv_cmd_tap_bytes(conv_blocks, conv.fmt_b);
+
+    // Compressed B rows and their indices
+    gemm_blocks = 12'((17'(gemm.k) + 17'd31) >> 5);
+    sparse_row_bytes = dv_cmd_sparse_bytes(gemm_blocks, gemm.fmt_b);
+    sparse_tap_bytes = dv_cmd_sparse_bytes(conv_blocks, conv.fmt_b);
+
+    // Pad a sparse weight row to whole words through the tail of its last tap. Only the
+    // low 5 bits of taps * blocks * block bytes decide the pad.
+    taps_low = (5'(conv.kernel_h_m1) + 5'd1) * (5'(conv.kernel_w_m1) + 5'd1);
+    tap_blocks_low = taps_low * conv_blocks[4:0];
+    sparse_row_pad = 5'd0 - 5'(dv_cmd_sparse_bytes(12'(tap_blocks_low), conv.fmt_b));
+    conv_row_bytes = conv.sparse ? sparse_tap_bytes : weight_bytes;
+    conv_tail_bytes = conv.sparse ? sparse_tap_bytes + SLOT_TAIL_W'(sparse_row_pad) : weight_bytes;
+    gemm_idx_addr = {gemm.idx_addr_hi, gemm.idx_addr_lo};
+    gemm_idx_pitch = {gemm.idx_pitch_hi, gemm.idx_pitch_lo};
+    conv_idx_addr = {conv.idx_addr_hi, conv.idx_addr_lo};
+    conv_idx_pitch = {conv.idx_pitch_hi, conv.idx_pitch_lo};
     quant_lines = quant.axis ? quant.cols : quant.rows;
     quant_elems = quant.axis ? quant.rows : quant.cols;
     vec_row_bytes = SLOT_TAIL_W'({vec.cols, 2'b00});
@@ -227,13 +266,19 @@ module dv_cmd_decode_check
             (gemm.fmt_a == FMT_BF16) || (gemm.fmt_b == FMT_BF16) || gemm.trans_a || gemm.trans_b);
         info_next_s2.chk.format = dv_cmd_pair_bad(gemm.fmt_a, gemm.fmt_b) || (
             gemm.trans_a && (gemm.fmt_a != FMT_BF16)) || (gemm.trans_b && (gemm.fmt_b != FMT_BF16));
+
+        // A sparse B excludes BF16 and transposed reads
+        info_next_s2.chk.format = info_next_s2.chk.format || (gemm.sparse &&
+            ((gemm.fmt_a == FMT_BF16) || (gemm.fmt_b == FMT_BF16) || gemm.trans_a || gemm.trans_b));
         info_next_s2.chk.field = (gemm.m == '0) || (gemm.n == '0) || (gemm.k == '0) ||
             (gemm.panel == '0) ||
-            ((gemm.m > 16'd1) && (22'(gemm.out_pitch) < {4'd0, gemm.n, 2'b00}));
+            ((gemm.m > 16'd1) && (22'(gemm.out_pitch) < {4'd0, gemm.n, 2'b00})) ||
+            (gemm.sparse && (gemm.n > 16'd1) && (SLOT_TAIL_W'(gemm.b_pitch) < sparse_row_bytes));
         info_next_s2.chk.align = (gemm.a_addr[4:0] != '0) || (gemm.b_addr[4:0] != '0) ||
             (gemm.out_addr[4:0] != '0) || (gemm.a_pitch[4:0] != '0) ||
             (gemm.b_pitch[4:0] != '0) || (gemm.out_pitch[4:0] != '0) ||
-            ((gemm.out_kind == OUT_MEM) && (gemm.out_mem_addr[4:0] != '0));
+            ((gemm.out_kind == OUT_MEM) && (gemm.out_mem_addr[4:0] != '0)) ||
+            (gemm.sparse && ((gemm_idx_addr[4:0] != '0) || (gemm_idx_pitch[4:0] != '0)));
 
         // A transposed operand is read as K stored rows of M or N elements
         slot_next_s2[0] = dv_cmd_slot(
@@ -264,6 +309,7 @@ module dv_cmd_decode_check
           64'(gemm.b_addr),
           gemm.trans_b ? gemm.k - 1'b1 : gemm.n - 1'b1,
           32'(gemm.b_pitch),
+          gemm.sparse ? (sparse_row_bytes + SLOT_TAIL_W'(31)) & ~SLOT_TAIL_W'(31) :
           gemm.trans_b ? dv_cmd_trans_bytes(
             gemm.n
           ) : dv_cmd_row_bytes(
@@ -300,6 +346,17 @@ module dv_cmd_decode_check
             gemm.n, 2'b00
           })
         );
+        slot_next_s2[INDEX_SLOT] = dv_cmd_slot(
+          gemm.sparse,
+          1'b0,
+          1'b0,
+          64'(gemm_idx_addr),
+          gemm.n - 1'b1,
+          32'(gemm_idx_pitch),
+          SLOT_TAIL_W'({
+            gemm_blocks, 2'b00
+          })
+        );
       end
 
       OP_CONV, OP_DWCONV: begin
@@ -314,8 +371,9 @@ module dv_cmd_decode_check
             (conv.reserved_panel != '0) || conv.reserved_out_kind;
         info_next_s2.chk.training = !TRAINING && ((conv.out_kind == OUT_MEM) ||
             (conv.fmt_a == FMT_BF16) || (conv.fmt_b == FMT_BF16));
-        info_next_s2.chk.format = dv_cmd_pair_bad(conv.fmt_a, conv.fmt_b);
-        info_next_s2.chk.field = (conv.c_in == '0) || (conv.c_out == '0) ||
+        info_next_s2.chk.format = dv_cmd_pair_bad(conv.fmt_a, conv.fmt_b) ||
+            (conv.sparse && ((conv.fmt_a == FMT_BF16) || (conv.fmt_b == FMT_BF16)));
+        info_next_s2.chk.field = (conv.sparse && depthwise) || (conv.c_in == '0) || (conv.c_out == '0) ||
             ((hdr.opcode == OP_DWCONV) && (conv.c_out != conv.c_in)) || (conv.in_h == '0) ||
             (conv.in_w == '0) || (conv.out_h == '0) || (conv.out_w == '0) ||
             (conv.stride_m1 > 3'd3) || (conv.kernel_h_m1 > 3'd6) || (conv.kernel_w_m1 > 3'd6) ||
@@ -324,13 +382,21 @@ module dv_cmd_decode_check
         info_next_s2.chk.align = (conv.ifm_addr[4:0] != '0) || (conv.w_addr[4:0] != '0) ||
             (conv.out_addr[4:0] != '0) || (conv.pixel_pitch[4:0] != '0) ||
             (conv.w_pitch[4:0] != '0) || (conv.out_pitch[4:0] != '0) ||
-            ((conv.out_kind == OUT_MEM) && (conv.out_mem_addr[4:0] != '0));
+            ((conv.out_kind == OUT_MEM) && (conv.out_mem_addr[4:0] != '0)) ||
+            (conv.sparse && ((conv_idx_addr[4:0] != '0) || (conv_idx_pitch[4:0] != '0)));
+
+        // A sparse weight row holds its taps' compressed blocks back to back, so its extent
+        // against the pitch goes through the range stages
+        info_next_s2.plane.en = conv.sparse && !depthwise && (conv.c_out > 16'd1);
+        info_next_s2.plane.taps = 1'b1;
+        info_next_s2.plane.stride = 32'(conv.w_pitch);
+        info_next_s2.plane.bytes = SPM_ADDR_W'(sparse_tap_bytes);
 
         // Weights and scales; a CONV row adds the product of its taps through the paired slot
         slot_next_s2[0] = dv_cmd_slot(1'b1, 1'b0, 1'b0, 64'(conv.w_addr), conv_rows_m1,
-                                      32'(conv.w_pitch), weight_bytes);
+                                      32'(conv.w_pitch), conv_tail_bytes);
         slot_next_s2[0].pair = !depthwise;
-        slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, 16'(taps_m1), 32'(weight_bytes), '0);
+        slot_next_s2[1] = dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, 16'(taps_m1), 32'(conv_row_bytes), '0);
         slot_next_s2[2] = dv_cmd_slot(
           conv.fmt_b != FMT_BF16,
           1'b0,
@@ -342,6 +408,20 @@ module dv_cmd_decode_check
         );
         slot_next_s2[2].pair = !depthwise;
         slot_next_s2[3] = dv_cmd_slot(1'b0, 1'b0, 1'b0, '0, 16'(taps_m1), 32'(conv_blocks), '0);
+
+        // Indices of every weight row, 4 bytes per block, with the taps added from slot 3
+        slot_next_s2[INDEX_SLOT] = dv_cmd_slot(
+          conv.sparse,
+          1'b0,
+          1'b0,
+          64'(conv_idx_addr),
+          conv_rows_m1,
+          32'(conv_idx_pitch),
+          SLOT_TAIL_W'({
+            conv_blocks, 2'b00
+          })
+        );
+        slot_next_s2[INDEX_SLOT].pair = !depthwise;
 
         // Results and partial sums span every output pixel, which the pixel path counts
         info_next_s2.pixels = 1'b1;

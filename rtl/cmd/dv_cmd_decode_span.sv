@@ -17,8 +17,9 @@ module dv_cmd_decode_span
     // Slots from the field checks
     input dv_cmd_slot_t [SLOTS-1:0] slot_s2,
 
-    // Destination row of a DMA descriptor
+    // Destination row of a DMA descriptor, or a sparse CONV weight row
     input logic                  plane_mem_s4,
+    input logic                  plane_taps_s4,
     input logic [SPM_ADDR_W-1:0] plane_bytes_s4,
 
     // Convolution results in system memory
@@ -139,18 +140,25 @@ module dv_cmd_decode_span
     end
   end
 
-  // Stage 5: a paired slot takes the next slot's product as well
+  // Stage 5: a paired slot takes the next slot's product as well. The index slot of a sparse
+  // CONV takes four times the weight scale slot's tap product instead, because every tap
+  // holds 4 index bytes for each scale byte.
   always_ff @(posedge clk) begin
     if (load_s5) begin
       head_s5 <= head_s4;
       prod_s5 <= prod_next_s4;
       for (int k = 0; k < SLOTS; k++) begin
-        paired_s5[k] <= (head_s4[k].pair && (k + 1 < SLOTS)) ? prod_next_s4[(k+1)%SLOTS] : '0;
+        if (k == INDEX_SLOT) begin
+          paired_s5[k] <= head_s4[k].pair ? prod_next_s4[INDEX_PAIR_SLOT] << 2 : '0;
+        end else begin
+          paired_s5[k] <= (head_s4[k].pair && (k + 1 < SLOTS)) ? prod_next_s4[(k+1)%SLOTS] : '0;
+        end
         base_lo_s5[k] <= base_lo_s4[k][WORD_W-1:0];
         base_hi_s5[k] <= (WORD_W + 1)'(head_s4[k].base[AXI_ADDR_W-1:WORD_W]) +
             (WORD_W + 1)'(base_lo_s4[k][WORD_W]);
       end
-      row_prod_s5 <= plane_mem_s4 ? prod_next_s4[0] : prod_next_s4[2];
+      if (plane_taps_s4) row_prod_s5 <= prod_next_s4[1];
+      else row_prod_s5 <= plane_mem_s4 ? prod_next_s4[0] : prod_next_s4[2];
       plane_bytes_s5 <= plane_bytes_s4;
     end
   end

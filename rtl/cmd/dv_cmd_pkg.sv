@@ -21,7 +21,7 @@ package dv_cmd_pkg;
   localparam int unsigned JOB_LENGTH_W = 32;
 
   // Footprint slots per descriptor
-  localparam int unsigned SLOTS = 6;
+  localparam int unsigned SLOTS = 7;
   localparam int unsigned SLOT_COUNT_W = 16;
   localparam int unsigned SLOT_STRIDE_W = 32;
   localparam int unsigned SLOT_TAIL_W = 24;
@@ -32,6 +32,8 @@ package dv_cmd_pkg;
   localparam int unsigned PARTIAL_SLOT = 5;
   localparam int unsigned LAST_ROW_SLOT = 5;
   localparam int unsigned STATS_SLOT = 3;
+  localparam int unsigned INDEX_SLOT = 6;
+  localparam int unsigned INDEX_PAIR_SLOT = 3;
   localparam int unsigned INPUT_RANGES = 2;
 
   // Bytes of one convolution pixel or tap as read, in whole 32-byte words
@@ -80,10 +82,11 @@ package dv_cmd_pkg;
     logic length;
   } dv_cmd_chk_t;
 
-  // Destination overlap check of a DMA descriptor
+  // Extent of one row against its pitch: a DMA destination plane, or a sparse CONV weight row
   typedef struct packed {
     logic                     en;
     logic                     mem;
+    logic                     taps;
     logic [SLOT_STRIDE_W-1:0] stride;
     logic [SPM_ADDR_W-1:0]    bytes;
   } dv_cmd_plane_chk_t;
