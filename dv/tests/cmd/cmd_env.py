@@ -121,6 +121,31 @@ def gemm_row_read(fmt, k):
     return 32 * ceil_div(ceil_div(k, 32) * block_bytes[fmt], 32)
 
 
+# Bytes of one compressed block of 16 stored values, for sparse B rows and weight rows
+SPARSE_BLOCK_BYTES = {0: 16, 1: 16, 2: 16, 3: 12, 4: 12, 5: 8}
+INDEX_LOW_BITS = 12
+
+
+def index_fields(idx_addr, idx_pitch):
+    """Descriptor fields that hold a 20-bit index address and pitch in their two parts."""
+    low = (1 << INDEX_LOW_BITS) - 1
+    return dict(idx_addr_lo=idx_addr & low, idx_addr_hi=idx_addr >> INDEX_LOW_BITS,
+                idx_pitch_lo=idx_pitch & low, idx_pitch_hi=idx_pitch >> INDEX_LOW_BITS)
+
+
+def index_addr(desc):
+    return desc.idx_addr_lo | desc.idx_addr_hi << INDEX_LOW_BITS
+
+
+def index_pitch(desc):
+    return desc.idx_pitch_lo | desc.idx_pitch_hi << INDEX_LOW_BITS
+
+
+def sparse_row_read(fmt, blocks):
+    """Bytes the array reads from one compressed row of the given blocks, in whole 32-byte words."""
+    return 32 * ceil_div(blocks * SPARSE_BLOCK_BYTES[fmt], 32)
+
+
 def conv_tap_bytes(fmt, blocks):
     """Bytes the array reads from one input pixel or weight tap, in whole 32-byte words."""
     block_bytes = {0: 32, 1: 32, 2: 32, 3: 24, 4: 24, 5: 16, 6: 64}
@@ -135,7 +160,7 @@ def conv_ranges(desc):
     taps = (desc.kernel_h_m1 + 1) * (desc.kernel_w_m1 + 1)
     pixel_bytes = conv_tap_bytes(desc.fmt_a, blocks)
     tap_bytes = conv_tap_bytes(desc.fmt_b, blocks)
-    ranges = dict.fromkeys(("ifm", "ifm_scale", "w", "w_scale", "out"))
+    ranges = dict.fromkeys(("ifm", "ifm_scale", "w", "w_scale", "idx", "out"))
     source = model_conv.source_pixels(desc)
     if (source >= 0).any():
         top = int(source.max())
@@ -145,6 +170,11 @@ def conv_ranges(desc):
     if depthwise:
         w_last = (taps - 1) * desc.w_pitch + tap_bytes - 1
         s_last = (taps - 1) * desc.w_scale_pitch + blocks - 1
+    elif desc.sparse:
+        w_last = (desc.c_out - 1) * desc.w_pitch + sparse_row_read(desc.fmt_b, taps * blocks) - 1
+        s_last = (desc.c_out - 1) * desc.w_scale_pitch + taps * blocks - 1
+        idx_last = (desc.c_out - 1) * index_pitch(desc) + 4 * taps * blocks - 1
+        ranges["idx"] = (index_addr(desc), index_addr(desc) + idx_last)
     else:
         w_last = (desc.c_out - 1) * desc.w_pitch + taps * tap_bytes - 1
         s_last = (desc.c_out - 1) * desc.w_scale_pitch + taps * blocks - 1
@@ -214,7 +244,12 @@ def footprint(desc):
         else:
             reads.append(("spm", desc.a_addr,
                           desc.a_addr + (desc.m - 1) * desc.a_pitch + gemm_row_read(desc.fmt_a, desc.k) - 1))
-        if desc.trans_b:
+        if desc.sparse:
+            reads.append(("spm", desc.b_addr,
+                          desc.b_addr + (desc.n - 1) * desc.b_pitch + sparse_row_read(desc.fmt_b, blocks) - 1))
+            reads.append(("spm", index_addr(desc),
+                          index_addr(desc) + (desc.n - 1) * index_pitch(desc) + 4 * blocks - 1))
+        elif desc.trans_b:
             reads.append(("spm", desc.b_addr, desc.b_addr + (desc.k - 1) * desc.b_pitch +
                           32 * ceil_div(2 * desc.n, 32) - 1))
         else:
@@ -234,7 +269,7 @@ def footprint(desc):
             writes.append(("spm", desc.out_addr, desc.out_addr + c_last))
     elif op in (enc.OP_CONV, enc.OP_DWCONV):
         ranges = conv_ranges(desc)
-        for name in ("ifm", "ifm_scale", "w", "w_scale"):
+        for name in ("ifm", "ifm_scale", "w", "w_scale", "idx"):
             if ranges[name] is not None:
                 reads.append(("spm",) + ranges[name])
         if desc.acc:

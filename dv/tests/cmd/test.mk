@@ -287,7 +287,7 @@ TESTS += cmd_all
 cmd_all_KIND := cocotb
 cmd_all_TOP := dv_cmd_tb
 cmd_all_FILES := $(CMD_TEST_FILES)
-cmd_all_MODULE := test_cmd,test_cmd_regs
+cmd_all_MODULE := test_cmd,test_cmd_regs,test_cmd_sparse
 cmd_all_DIR := dv/tests/cmd
 cmd_all_SEED := 100
 
@@ -318,3 +318,31 @@ cmd_softmax_footprint_MODULE := test_cmd
 cmd_softmax_footprint_DIR := dv/tests/cmd
 cmd_softmax_footprint_TESTCASE := \.cmd_softmax_footprint$$
 cmd_softmax_footprint_SEED := 33
+
+TESTS += cmd_sparse_decode
+cmd_sparse_decode_KIND := cocotb
+cmd_sparse_decode_TOP := dv_cmd_tb
+cmd_sparse_decode_FILES := $(CMD_TEST_FILES)
+cmd_sparse_decode_MODULE := test_cmd_sparse
+cmd_sparse_decode_DIR := dv/tests/cmd
+cmd_sparse_decode_TESTCASE := \.cmd_sparse_decode$$
+cmd_sparse_decode_SEED := 34
+
+TESTS += cmd_sparse_decode_training
+cmd_sparse_decode_training_KIND := cocotb
+cmd_sparse_decode_training_TOP := dv_cmd_tb
+cmd_sparse_decode_training_FILES := $(CMD_TEST_FILES)
+cmd_sparse_decode_training_MODULE := test_cmd_sparse
+cmd_sparse_decode_training_DIR := dv/tests/cmd
+cmd_sparse_decode_training_TESTCASE := \.cmd_sparse_decode$$
+cmd_sparse_decode_training_PARAMS := TRAINING=1
+cmd_sparse_decode_training_SEED := 35
+
+TESTS += cmd_sparse_footprint
+cmd_sparse_footprint_KIND := cocotb
+cmd_sparse_footprint_TOP := dv_cmd_tb
+cmd_sparse_footprint_FILES := $(CMD_TEST_FILES)
+cmd_sparse_footprint_MODULE := test_cmd_sparse
+cmd_sparse_footprint_DIR := dv/tests/cmd
+cmd_sparse_footprint_TESTCASE := \.cmd_sparse_footprint$$
+cmd_sparse_footprint_SEED := 36
