@@ -19,11 +19,27 @@ module dv_cmd_cover
   logic [7:0] pair;
   logic taken;
   logic queue_full;
+  logic sparse_taken;
+  logic [3:0] sparse_point;
 
   assign gemm = dv_desc_gemm_t'(dec_job_entry.desc);
   assign opcode = gemm.hdr.opcode;
   assign pair = {gemm.fmt_a, gemm.fmt_b};
   assign taken = dec_job_valid && job_dec_ready;
+  // Sparse GEMM, CONV or DWCONV by kind and outcome; the sparse bit has one place in all three
+  assign sparse_taken = taken && gemm.sparse &&
+      (opcode inside {OP_GEMM, OP_CONV, OP_DWCONV}) &&
+      (dec_job_entry.code inside {ERR_NONE, ERR_FORMAT, ERR_FIELD, ERR_ALIGN});
+  always_comb begin
+    sparse_point[3:2] = (opcode == OP_GEMM) ? 2'd0 : (opcode == OP_CONV) ? 2'd1 : 2'd2;
+    case (dec_job_entry.code)
+      ERR_FORMAT: sparse_point[1:0] = 2'd1;
+      ERR_FIELD: sparse_point[1:0] = 2'd2;
+      ERR_ALIGN: sparse_point[1:0] = 2'd3;
+      default: sparse_point[1:0] = 2'd0;
+    endcase
+  end
+
   assign queue_full = dec_job_valid && (dec_job_entry.desc_class inside {CLASS_WAIT, CLASS_ENGINE}) &&
       !queue_job_ready[dec_job_entry.target];
 
@@ -105,6 +121,30 @@ module dv_cmd_cover
     }
   endgroup
 
+  // Sparse descriptors, legal or refused by each of their rules
+  covergroup cg_cmd_sparse;
+    cp_point: coverpoint sparse_point {
+      bins gemm_legal = {4'h0};
+      bins gemm_format = {4'h1};
+      bins gemm_field = {4'h2};
+      bins gemm_align = {4'h3};
+      bins conv_legal = {4'h4};
+      bins conv_format = {4'h5};
+      bins conv_field = {4'h6};
+      bins conv_align = {4'h7};
+      bins dwconv_field = {4'hA};
+    }
+  endgroup
+
+  // Compressed block sizes of legal sparse descriptors
+  covergroup cg_cmd_sparse_block;
+    cp_block: coverpoint gemm.fmt_b {
+      bins bytes16 = {FMT_MXINT8, FMT_E5M2, FMT_E4M3};
+      bins bytes12 = {FMT_E3M2, FMT_E2M3};
+      bins bytes8 = {FMT_E2M1};
+    }
+  endgroup
+
   // A full queue holding up dispatch
   covergroup cg_cmd_queue_full;
     cp_queue: coverpoint dec_job_entry.target {
@@ -116,6 +156,8 @@ module dv_cmd_cover
   cg_cmd_error error_cover = new();
   cg_cmd_format_pair pair_cover = new();
   cg_cmd_queue_full full_cover = new();
+  cg_cmd_sparse sparse_cover = new();
+  cg_cmd_sparse_block block_cover = new();
 
   // Sample on the events
   always @(posedge clk) begin
@@ -124,6 +166,8 @@ module dv_cmd_cover
       if (job_regs_err_valid) error_cover.sample();
       if (taken && (opcode == OP_GEMM) && (dec_job_entry.code == ERR_NONE)) pair_cover.sample();
       if (queue_full) full_cover.sample();
+      if (sparse_taken) sparse_cover.sample();
+      if (sparse_taken && (dec_job_entry.code == ERR_NONE)) block_cover.sample();
     end
   end
 
