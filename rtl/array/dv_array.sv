@@ -36,27 +36,17 @@ module dv_array
     output dv_spm_req_t             array_spm_reload_req,
     input  dv_spm_rsp_t             spm_array_reload_rsp,
     output logic                    array_spm_reload_second_valid,
-    // Not used until the reload issues on its second port
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    spm_array_reload_second_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output dv_spm_req_t             array_spm_reload_second_req,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dv_spm_rsp_t             spm_array_reload_second_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    array_spm_drain_valid,
     input  logic                    spm_array_drain_ready,
     output dv_spm_req_t             array_spm_drain_req,
     input  dv_spm_rsp_t             spm_array_drain_rsp,
     output logic                    array_spm_drain_second_valid,
-    // Not used until the drain issues on its second port
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    spm_array_drain_second_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output dv_spm_req_t             array_spm_drain_second_req,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dv_spm_rsp_t             spm_array_drain_second_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    array_mux_aw_valid,
     input  logic                    mux_array_aw_ready,
     output dv_axi_ax_t              array_mux_aw,
@@ -163,6 +153,10 @@ module dv_array
   dv_out_tile_t                                             reload_drain_tile;
   logic                                                     drain_reload_tile_ready;
   logic                                                     reload_idle;
+  logic           [             1:0]                        reload_spm_valid;
+  logic           [             1:0]                        spm_reload_ready;
+  dv_spm_req_t    [             1:0]                        reload_spm_req;
+  dv_spm_rsp_t    [             1:0]                        spm_reload_rsp;
 
   logic           [        ROWS-1:0]                        grid_drain_done;
   logic           [        ROWS-1:0][       COLS-1:0][31:0] grid_drain_phase0;
@@ -178,6 +172,10 @@ module dv_array
 
 
   logic                                                     writer_idle;
+  logic           [             1:0]                        writer_spm_valid;
+  logic           [             1:0]                        spm_writer_ready;
+  dv_spm_req_t    [             1:0]                        writer_spm_req;
+  dv_spm_rsp_t    [             1:0]                        spm_writer_rsp;
 
   // Abort flushes every stage until the engine is idle
   assign flush = cmd_array_abort;
@@ -285,12 +283,20 @@ module dv_array
     assign a_second_req[i]       = '0;
   end
 
-  // Second reload and drain ports, idle until the reload and the writer
-  // issue on both of their ports
-  assign array_spm_reload_second_valid = 1'b0;
-  assign array_spm_reload_second_req   = '0;
-  assign array_spm_drain_second_valid  = 1'b0;
-  assign array_spm_drain_second_req    = '0;
+  // Reload and drain port pairs
+  assign array_spm_reload_valid        = reload_spm_valid[0];
+  assign array_spm_reload_req          = reload_spm_req[0];
+  assign array_spm_reload_second_valid = reload_spm_valid[1];
+  assign array_spm_reload_second_req   = reload_spm_req[1];
+  assign spm_reload_ready              = {spm_array_reload_second_ready, spm_array_reload_ready};
+  assign spm_reload_rsp                = {spm_array_reload_second_rsp, spm_array_reload_rsp};
+
+  assign array_spm_drain_valid         = writer_spm_valid[0];
+  assign array_spm_drain_req           = writer_spm_req[0];
+  assign array_spm_drain_second_valid  = writer_spm_valid[1];
+  assign array_spm_drain_second_req    = writer_spm_req[1];
+  assign spm_writer_ready              = {spm_array_drain_second_ready, spm_array_drain_ready};
+  assign spm_writer_rsp                = {spm_array_drain_second_rsp, spm_array_drain_rsp};
 
   for (genvar i = 0; i < ROWS; i++) begin : g_a_second_port
     assign array_spm_a_second_valid[i] = a_second_req_valid[i];
@@ -458,10 +464,10 @@ module dv_array
       .walk_reload_tile_valid   (walk_out_tile_valid),
       .reload_walk_tile_ready   (reload_walk_tile_ready),
       .walk_reload_tile         (walk_out_tile),
-      .reload_spm_req_valid     (array_spm_reload_valid),
-      .spm_reload_req_ready     (spm_array_reload_ready),
-      .reload_spm_req           (array_spm_reload_req),
-      .spm_reload_rsp           (spm_array_reload_rsp),
+      .reload_spm_req_valid     (reload_spm_valid),
+      .spm_reload_req_ready     (spm_reload_ready),
+      .reload_spm_req           (reload_spm_req),
+      .spm_reload_rsp           (spm_reload_rsp),
       .issue_reload_tile_start  (issue_tile_start),
       .drain_reload_tile_drained(drain_tile_drained),
       .drain_reload_row         (drain_row),
@@ -511,10 +517,10 @@ module dv_array
       .writer_drain_row_ready(writer_drain_row_ready),
       .drain_writer_row      (drain_writer_row),
       .writer_drain_row_count(writer_drain_row_count),
-      .writer_spm_req_valid  (array_spm_drain_valid),
-      .spm_writer_req_ready  (spm_array_drain_ready),
-      .writer_spm_req        (array_spm_drain_req),
-      .spm_writer_rsp        (spm_array_drain_rsp),
+      .writer_spm_req_valid  (writer_spm_valid),
+      .spm_writer_req_ready  (spm_writer_ready),
+      .writer_spm_req        (writer_spm_req),
+      .spm_writer_rsp        (spm_writer_rsp),
       .writer_mux_aw_valid   (array_mux_aw_valid),
       .mux_writer_aw_ready   (mux_array_aw_ready),
       .writer_mux_aw         (array_mux_aw),

@@ -8,6 +8,7 @@ module dv_array_writer
     parameter  int unsigned ROW_DEPTH   = 4,
     parameter  int unsigned MEM_WRITES  = 512,
     parameter  int unsigned MEM_RUNS    = 32,
+    localparam int unsigned PORTS       = 2,
     localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
 ) (
     input  logic                           clk,
@@ -17,12 +18,12 @@ module dv_array_writer
     output logic                           writer_drain_row_ready,
     input  dv_out_row_t                    drain_writer_row,
     output logic         [ROW_COUNT_W-1:0] writer_drain_row_count,
-    output logic                           writer_spm_req_valid,
-    input  logic                           spm_writer_req_ready,
-    output dv_spm_req_t                    writer_spm_req,
+    output logic         [      PORTS-1:0] writer_spm_req_valid,
+    input  logic         [      PORTS-1:0] spm_writer_req_ready,
+    output dv_spm_req_t  [      PORTS-1:0] writer_spm_req,
     // A write port returns no data
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dv_spm_rsp_t                    spm_writer_rsp,
+    input  dv_spm_rsp_t  [      PORTS-1:0] spm_writer_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Only the training build stores results to system memory
     /* verilator lint_off UNUSEDSIGNAL */
@@ -62,72 +63,74 @@ module dv_array_writer
   end
 
   typedef struct packed {
-    logic [DESC_INDEX_W-1:0] index;
-    logic [SEQ_W-1:0]        spm_mark;
-    logic [SEQ_W-1:0]        mem_mark;
+    logic [DESC_INDEX_W-1:0]     index;
+    logic [PORTS-1:0][SEQ_W-1:0] spm_mark;
+    logic [SEQ_W-1:0]            mem_mark;
   } dv_writer_retire_t;
 
-  logic                                   row_valid;
+  logic                                                      row_valid;
   // The inference build uses no memory address
   /* verilator lint_off UNUSEDSIGNAL */
-  dv_out_row_t                            row_head;
+  dv_out_row_t                                               row_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   row_pop;
-  logic                                   row_to_mem;
-  logic                                   row_to_spm;
+  logic                                                      row_pop;
+  logic                                                      row_to_mem;
+  logic                                                      row_to_spm;
 
-  logic                                   req_valid_q;
-  dv_spm_req_t                            req_q;
-  logic                                   req_load;
-  logic                                   req_take;
-  logic              [ OUTSTANDING_W-1:0] outstanding;
-  logic              [         SEQ_W-1:0] spm_issued_q;
-  logic              [         SEQ_W-1:0] spm_acked_q;
-  logic              [         SEQ_W-1:0] spm_ahead;
-  logic              [         SEQ_W-1:0] spm_distance;
-  logic                                   spm_reached;
-  logic                                   spm_seq_room;
+  logic              [         PORTS-1:0]                    req_valid_q;
+  dv_spm_req_t       [         PORTS-1:0]                    req_q;
+  logic              [         PORTS-1:0]                    req_load;
+  logic              [         PORTS-1:0]                    req_take;
+  logic                                                      spm_free;
+  logic              [         PORTS-1:0][OUTSTANDING_W-1:0] outstanding;
+  logic              [         PORTS-1:0][        SEQ_W-1:0] spm_issued_q;
+  logic              [         PORTS-1:0][        SEQ_W-1:0] spm_acked_q;
+  logic              [         PORTS-1:0][        SEQ_W-1:0] spm_ahead;
+  logic              [         PORTS-1:0][        SEQ_W-1:0] spm_distance;
+  logic              [         PORTS-1:0]                    spm_port_reached;
+  logic                                                      spm_reached;
+  logic                                                      spm_seq_room;
 
-  logic                                   mem_free;
+  logic                                                      mem_free;
   // The inference build uses no memory address
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   mem_take;
+  logic                                                      mem_take;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   mem_idle;
-  logic                                   mem_error;
-  logic                                   mem_fault_ready;
-  dv_err_e                                mem_code;
-  logic              [    AXI_ADDR_W-1:0] mem_fault;
-  logic              [         SEQ_W-1:0] mem_error_seq;
-  logic              [         SEQ_W-1:0] mem_issued;
-  logic              [         SEQ_W-1:0] mem_acked;
-  logic              [         SEQ_W-1:0] mem_ahead;
-  logic              [         SEQ_W-1:0] mem_distance;
-  logic              [         SEQ_W-1:0] error_behind;
-  logic                                   mem_reached;
-  logic                                   mem_seq_room;
+  logic                                                      mem_idle;
+  logic                                                      mem_error;
+  logic                                                      mem_fault_ready;
+  dv_err_e                                                   mem_code;
+  logic              [    AXI_ADDR_W-1:0]                    mem_fault;
+  logic              [         SEQ_W-1:0]                    mem_error_seq;
+  logic              [         SEQ_W-1:0]                    mem_issued;
+  logic              [         SEQ_W-1:0]                    mem_acked;
+  logic              [         SEQ_W-1:0]                    mem_ahead;
+  logic              [         SEQ_W-1:0]                    mem_distance;
+  logic              [         SEQ_W-1:0]                    error_behind;
+  logic                                                      mem_reached;
+  logic                                                      mem_seq_room;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   mem_track_miss;
+  logic                                                      mem_track_miss;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   head_error;
+  logic                                                      head_error;
 
-  logic                                   retire_push;
-  logic                                   retire_in_ready;
-  logic                                   retire_valid;
-  dv_writer_retire_t                      retire_in;
-  dv_writer_retire_t                      retire_head;
-  logic                                   retire_pop;
+  logic                                                      retire_push;
+  logic                                                      retire_in_ready;
+  logic                                                      retire_valid;
+  dv_writer_retire_t                                         retire_in;
+  dv_writer_retire_t                                         retire_head;
+  logic                                                      retire_pop;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   last_row_held;
+  logic                                                      last_row_held;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   stop_q;
-  logic                                   done_fire;
+  logic                                                      stop_q;
+  logic                                                      done_fire;
 
-  logic              [               4:0] row_offset;
-  logic              [SPM_WORD_BYTES-1:0] row_mask;
-  logic              [SPM_WORD_BYTES-1:0] col_bytes;
+  logic              [               4:0]                    row_offset;
+  logic              [SPM_WORD_BYTES-1:0]                    row_mask;
+  logic              [SPM_WORD_BYTES-1:0]                    col_bytes;
 
   // Drained rows in order
   dv_fifo #(
@@ -148,7 +151,8 @@ module dv_array_writer
   // Pop rows in order. A descriptor's last row also needs room in the retire queue.
   assign row_to_mem = TRAINING && row_head.mem && row_head.write;
   assign row_to_spm = !row_head.mem && row_head.write;
-  assign req_load   = !req_valid_q || spm_writer_req_ready;
+  assign req_load   = ~req_valid_q | spm_writer_req_ready;
+  assign spm_free   = |req_load;
   always_comb begin
     row_pop = 1'b0;
     if (row_valid) begin
@@ -158,14 +162,18 @@ module dv_array_writer
         if (row_to_mem) begin
           row_pop = mem_free && mem_seq_room;
         end else if (row_to_spm) begin
-          row_pop = req_load && spm_seq_room;
+          row_pop = spm_free && spm_seq_room;
         end else begin
           row_pop = 1'b1;
         end
       end
     end
   end
-  assign req_take = row_pop && !flush && row_to_spm;
+
+  // Send a scratchpad row to the first port whose register is free, so a row
+  // held by its bank does not hold back the rows behind it
+  assign req_take[0] = row_pop && !flush && row_to_spm && req_load[0];
+  assign req_take[1] = row_pop && !flush && row_to_spm && !req_load[0];
   assign mem_take = row_pop && !flush && row_to_mem;
   assign last_row_held = row_valid && !flush && row_head.desc_last && !retire_in_ready;
 
@@ -180,38 +188,40 @@ module dv_array_writer
   assign row_offset = row_head.addr[4:0];
   assign row_mask   = col_bytes << row_offset;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= req_take;
+  for (genvar p = 0; p < PORTS; p++) begin : g_spm_port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_valid_q[p] <= 1'b0;
+      end else if (req_load[p]) begin
+        req_valid_q[p] <= req_take[p];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (req_take) begin
-      req_q.addr  <= row_head.addr[SPM_ADDR_W-1:5];
-      req_q.write <= 1'b1;
-      req_q.mask  <= row_mask;
-      req_q.data  <= row_head.data << {row_offset, 3'b000};
+    always_ff @(posedge clk) begin
+      if (req_take[p]) begin
+        req_q[p].addr  <= row_head.addr[SPM_ADDR_W-1:5];
+        req_q[p].write <= 1'b1;
+        req_q[p].mask  <= row_mask;
+        req_q[p].data  <= row_head.data << {row_offset, 3'b000};
+      end
     end
+
+    // Number each port's writes as issued and as committed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spm_issued_q[p] <= '0;
+        spm_acked_q[p]  <= '0;
+      end else begin
+        spm_issued_q[p] <= spm_issued_q[p] + SEQ_W'(req_take[p]);
+        spm_acked_q[p]  <= spm_acked_q[p] + SEQ_W'(spm_writer_rsp[p].wdone);
+      end
+    end
+
+    assign outstanding[p] = OUTSTANDING_W'(spm_issued_q[p] - spm_acked_q[p]);
   end
 
   assign writer_spm_req_valid = req_valid_q;
   assign writer_spm_req = req_q;
-
-  // Number scratchpad writes as issued and as committed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spm_issued_q <= '0;
-      spm_acked_q  <= '0;
-    end else begin
-      spm_issued_q <= spm_issued_q + SEQ_W'(req_take);
-      spm_acked_q  <= spm_acked_q + SEQ_W'(spm_writer_rsp.wdone);
-    end
-  end
-
-  assign outstanding = OUTSTANDING_W'(spm_issued_q - spm_acked_q);
 
   // Result stores to system memory
   if (TRAINING) begin : g_mem
@@ -374,9 +384,11 @@ module dv_array_writer
 
   // Queue each descriptor behind its last row with the numbers of its last writes,
   // so the next descriptor's rows go on while its responses are outstanding
-  assign retire_push        = row_pop && !flush && row_head.desc_last;
-  assign retire_in.index    = row_head.index;
-  assign retire_in.spm_mark = spm_issued_q + SEQ_W'(req_take);
+  assign retire_push     = row_pop && !flush && row_head.desc_last;
+  assign retire_in.index = row_head.index;
+  for (genvar p = 0; p < PORTS; p++) begin : g_spm_mark
+    assign retire_in.spm_mark[p] = spm_issued_q[p] + SEQ_W'(req_take[p]);
+  end
   assign retire_in.mem_mark = mem_issued + SEQ_W'(mem_take);
 
   dv_fifo #(
@@ -396,18 +408,23 @@ module dv_array_writer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Compare sequence numbers by the sign of their difference, because they wrap
-  assign spm_ahead = spm_acked_q - retire_head.spm_mark;
+  // Compare sequence numbers by the sign of their difference, because they
+  // wrap. The two scratchpad ports commit independently, so each port's count
+  // must reach its own mark.
+  for (genvar p = 0; p < PORTS; p++) begin : g_spm_reach
+    assign spm_ahead[p] = spm_acked_q[p] - retire_head.spm_mark[p];
+    assign spm_port_reached[p] = !spm_ahead[p][SEQ_W-1];
+    assign spm_distance[p] = spm_issued_q[p] - retire_head.spm_mark[p];
+  end
+  assign spm_reached = &spm_port_reached;
   assign mem_ahead = mem_acked - retire_head.mem_mark;
   assign error_behind = retire_head.mem_mark - mem_error_seq - SEQ_W'(1);
-  assign spm_reached = !spm_ahead[SEQ_W-1];
   assign mem_reached = !mem_ahead[SEQ_W-1];
   assign head_error = mem_error && !error_behind[SEQ_W-1];
 
   // Stop writes of a kind while the oldest waiting mark is SEQ_LIMIT behind
-  assign spm_distance = spm_issued_q - retire_head.spm_mark;
   assign mem_distance = mem_issued - retire_head.mem_mark;
-  assign spm_seq_room = !retire_valid || (spm_distance < SEQ_LIMIT);
+  assign spm_seq_room = !retire_valid || ((spm_distance[0] < SEQ_LIMIT) && (spm_distance[1] < SEQ_LIMIT));
   assign mem_seq_room = !retire_valid || (mem_distance < SEQ_LIMIT);
 
   // Retire the oldest descriptor once its writes have committed or been
@@ -435,6 +452,6 @@ module dv_array_writer
     writer_cmd_done.code       = head_error ? mem_code : ERR_NONE;
     writer_cmd_done.fault_addr = head_error ? mem_fault : '0;
   end
-  assign writer_idle = !row_valid && !req_valid_q && (outstanding == '0) && !retire_valid && mem_idle;
+  assign writer_idle = !row_valid && (req_valid_q == '0) && (outstanding == '0) && !retire_valid && mem_idle;
 
 endmodule

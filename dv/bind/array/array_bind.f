@@ -1,5 +1,6 @@
 dv/bind/array/dv_array_checker.sv
 dv/bind/array/dv_array_writer_checker.sv
+dv/bind/array/dv_array_reload_checker.sv
 dv/bind/array/dv_stream_lane_checker.sv
 dv/bind/array/dv_stream_transpose_checker.sv
 dv/bind/array/dv_array_bind.sv

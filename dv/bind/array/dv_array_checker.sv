@@ -6,38 +6,40 @@ module dv_array_checker
     parameter int unsigned ROWS = 16,
     parameter int unsigned COLS = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cmd_array_abort,
-    input logic                         cmd_array_cmd_valid,
-    input logic                         array_cmd_cmd_ready,
-    input logic                         array_cmd_done_valid,
-    input logic                         array_cmd_idle,
-    input dv_step_ctl_t                 issue_ctl,
-    input dv_step_ctl_t [ROWS-1:0]      skew_ctl,
-    input logic         [ROWS-1:0]      array_spm_a_valid,
-    input logic         [COLS-1:0]      array_spm_b_valid,
-    input logic                         array_spm_reload_valid,
-    input logic                         array_spm_drain_valid,
-    input logic                         spm_array_drain_ready,
-    input dv_spm_req_t                  array_spm_drain_req,
-    input logic         [ROWS-1:0][1:0] drain_pending,
-    input logic         [     5:0]      writer_outstanding,
-    input logic                         writer_head_committed,
-    input logic                         writer_retire_valid,
-    input logic         [    11:0]      writer_spm_ahead,
-    input logic         [    11:0]      writer_mem_ahead,
-    input dv_spm_rsp_t                  spm_array_drain_rsp,
-    input logic                         array_mux_aw_valid,
-    input logic                         mux_array_aw_ready,
-    input dv_axi_ax_t                   array_mux_aw,
-    input logic                         array_mux_w_valid,
-    input logic                         mux_array_w_ready,
-    input dv_axi_w_t                    array_mux_w,
-    input logic                         array_mux_b_ready,
-    input logic                         issue_busy,
-    input logic                         issue_last_step,
-    input logic                         issue_slot_free
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          cmd_array_abort,
+    input logic                          cmd_array_cmd_valid,
+    input logic                          array_cmd_cmd_ready,
+    input logic                          array_cmd_done_valid,
+    input logic                          array_cmd_idle,
+    input dv_step_ctl_t                  issue_ctl,
+    input dv_step_ctl_t [ROWS-1:0]       skew_ctl,
+    input logic         [ROWS-1:0]       array_spm_a_valid,
+    input logic         [ROWS-1:0]       array_spm_a_second_valid,
+    input logic         [COLS-1:0]       array_spm_b_valid,
+    input logic                          array_spm_reload_valid,
+    input logic                          array_spm_reload_second_valid,
+    input logic         [     1:0]       array_spm_drain_valid,
+    input logic         [     1:0]       spm_array_drain_ready,
+    input dv_spm_req_t  [     1:0]       array_spm_drain_req,
+    input logic         [ROWS-1:0][ 1:0] drain_pending,
+    input logic         [     1:0][ 5:0] writer_outstanding,
+    input logic                          writer_head_committed,
+    input logic                          writer_retire_valid,
+    input logic         [     1:0][11:0] writer_spm_ahead,
+    input logic         [    11:0]       writer_mem_ahead,
+    input dv_spm_rsp_t  [     1:0]       spm_array_drain_rsp,
+    input logic                          array_mux_aw_valid,
+    input logic                          mux_array_aw_ready,
+    input dv_axi_ax_t                    array_mux_aw,
+    input logic                          array_mux_w_valid,
+    input logic                          mux_array_w_ready,
+    input dv_axi_w_t                     array_mux_w,
+    input logic                          array_mux_b_ready,
+    input logic                          issue_busy,
+    input logic                          issue_last_step,
+    input logic                          issue_slot_free
 );
 
   // Keep the issue's start register equal to the slot it stands for
@@ -109,29 +111,33 @@ module dv_array_checker
     assert property (@(posedge clk) disable iff (!rst_n || cmd_array_abort) drain_pending[r] <= 2'd1);
   end
 
-  // Hold a drain write until the scratchpad takes it
-  a_drain_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      array_spm_drain_valid && !spm_array_drain_ready |=> array_spm_drain_valid && $stable(
-      array_spm_drain_req
-  ));
+  for (genvar p = 0; p < 2; p++) begin : g_drain_port
+    // Hold a drain write until the scratchpad takes it
+    a_drain_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        array_spm_drain_valid[p] && !spm_array_drain_ready[p] |=> array_spm_drain_valid[p] && $stable(
+        array_spm_drain_req[p]
+    ));
 
-  // Count commits only of writes in flight
-  a_wdone_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      6'(spm_array_drain_rsp.wdone) <= writer_outstanding);
+    // Count commits only of writes in flight on the same port
+    a_wdone_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        6'(spm_array_drain_rsp[p].wdone) <= writer_outstanding[p]);
+
+    // Keep the waiting descriptor's write numbers inside half their range, so
+    // that the sign of a difference orders them. The writer stalls at 1,024
+    // writes ahead and keeps at most 64 scratchpad writes behind on a port.
+    a_spm_sequence_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_retire_valid |-> writer_spm_ahead[p] <= 12'd1024 || writer_spm_ahead[p] >= 12'd4032);
+  end
 
   // Report done only once the oldest descriptor's writes are in, and never in an abort
   a_done_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_cmd_done_valid |-> writer_head_committed && !cmd_array_abort);
 
-  // Keep the waiting descriptor's write numbers inside half their range, so
-  // that the sign of a difference orders them. The writer stalls at 1,024
-  // writes ahead and keeps at most 64 scratchpad and 512 memory writes behind.
-  a_spm_sequence_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      writer_retire_valid |-> writer_spm_ahead <= 12'd1024 || writer_spm_ahead >= 12'd4032);
+  // Likewise for memory writes, of which at most 512 are behind
   a_mem_sequence_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_retire_valid |-> writer_mem_ahead <= 12'd1024 || writer_mem_ahead >= 12'd3584);
@@ -139,8 +145,9 @@ module dv_array_checker
   // Stay quiet while idle
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_cmd_idle |-> !(|array_spm_a_valid) && !(|array_spm_b_valid) && !array_spm_reload_valid &&
-      !array_spm_drain_valid && !issue_ctl.valid);
+      array_cmd_idle |-> !(|array_spm_a_valid) && !(|array_spm_a_second_valid) && !(|array_spm_b_valid) &&
+      !array_spm_reload_valid && !array_spm_reload_second_valid && !(|array_spm_drain_valid) &&
+      !issue_ctl.valid);
 
   // Take no command during an abort
   a_no_command_in_abort :
@@ -154,8 +161,10 @@ module dv_array_checker
         array_cmd_done_valid,
         array_cmd_idle,
         array_spm_a_valid,
+        array_spm_a_second_valid,
         array_spm_b_valid,
         array_spm_reload_valid,
+        array_spm_reload_second_valid,
         array_spm_drain_valid,
         issue_ctl.valid
       }

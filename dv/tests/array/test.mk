@@ -29,6 +29,7 @@ $(eval $(call array_test,array_gemm_mxint8,gemm_mxint8,11))
 $(eval $(call array_test,array_gemm_formats,gemm_formats,12))
 $(eval $(call array_test,array_k_tail,gemm_k_tail_e2m1_e5m2,13))
 $(eval $(call array_test,array_contention,gemm_contention,19))
+$(eval $(call array_test,array_drain_order,drain_port_order,37))
 $(eval $(call array_test,array_rate,gemm_rate,14))
 array_rate_TIMEOUT := 900
 $(foreach part,1 2,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,$(part),2)) \

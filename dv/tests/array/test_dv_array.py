@@ -155,6 +155,68 @@ async def gemm_contention(dut):
         cases.append(case)
     await run_cases(dut, engine, cases, "contention", 100000)
 
+    # Continue the first GEMM's sums with acc=load, so the reload reads under the same stalls
+    first = cases[0]
+    second = GemmCase(fm.FMT_E4M3, fm.FMT_E2M3, first.m, first.n, 90, acc=1, out_addr=first.out_addr,
+                      out_pitch=first.out_pitch)
+    place_gemm(engine.spm, second, alloc, rng)
+    total = expected_c(engine.spm, second, init=read_c(engine.spm, first))
+    base = len(engine.done)
+    await engine.issue(base, second.descriptor())
+    await engine.wait_done(base + 1, 100000)
+    check_c(dut, engine.spm, second, total, "contention with acc=load")
+
+    # Both ports of the reload and of the drain carry rows when one of them stalls
+    taken = {name: engine.spm.port(name).accepted
+             for name in ("reload", "reload_second", "drain", "drain_second")}
+    dut._log.info("rows taken per port: %s", ", ".join(f"{name} {count}" for name, count in taken.items()))
+    for name, count in taken.items():
+        assert count > 0, f"no row went to the {name} port"
+
+
+@cocotb.test()
+async def drain_port_order(dut):
+    """Short GEMMs back to back on slow, uneven reload and drain ports: every
+    descriptor's results are in the scratchpad in the cycle it retires."""
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(spm_stall=0.5, spm_jitter=40, seed=SEED + 8)
+    rng = np.random.default_rng(SEED + 8)
+    alloc = Allocator()
+    cases = []
+    for index in range(16):
+        fmt = (fm.FMT_MXINT8, fm.FMT_E4M3)[index % 2]
+        case = GemmCase(fmt, fmt, rows * (1 + index % 3), cols, 32 * (1 + index % 2), acc=(index // 2) % 2)
+        place_gemm(engine.spm, case, alloc, rng)
+        cases.append((case, expected_c(engine.spm, case, init=read_c(engine.spm, case) if case.acc else None)))
+
+    # Check each descriptor's C in the cycle of its done
+    async def check_at_done():
+        seen = 0
+        while seen < len(cases):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.done_valid.value):
+                continue
+            case, expected = cases[int(dut.done_index.value)]
+            lo = case.out_addr
+            hi = case.out_addr + (case.m - 1) * case.out_pitch + 4 * case.n
+            late = engine.spm.uncommitted(lo, hi)
+            assert not late, f"descriptor {seen} retired with {len(late)} bytes of C not committed"
+            check_c(dut, engine.spm, case, expected, f"C at the done of descriptor {seen}")
+            seen += 1
+
+    checker = cocotb.start_soon(check_at_done())
+    for index, (case, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(len(cases), 200000)
+    await checker
+    taken = {name: engine.spm.port(name).accepted
+             for name in ("reload", "reload_second", "drain", "drain_second")}
+    dut._log.info("rows taken per port: %s", ", ".join(f"{name} {count}" for name, count in taken.items()))
+    for name, count in taken.items():
+        assert count > 0, f"no row went to the {name} port"
+
 
 @cocotb.test()
 async def gemm_k_tail_e2m1_e5m2(dut):
