@@ -60,11 +60,56 @@ An A lane reads through two scratchpad ports. It splits the words of each
 row between them by their position in the row: the words at even positions,
 counting the first word read as 0, go to its first port, and the words at
 odd positions and every scale word go to its second port. Each port keeps
-its own FIFO of 4 words, and the lane takes the words of a row alternately
+its own FIFO of 8 words, and the lane takes the words of a row alternately
 from the two FIFOs, so the blocks leave the lane in row order. The ports
 issue independently, so a stall on one port holds back only that port's
 reads until its FIFO is full. A B lane reads its words and scales through
-its one port, with a FIFO of 8 words.
+its one port, with a FIFO of 12 words.
+
+Sparse operands
+~~~~~~~~~~~~~~~
+
+With ``sparse`` set, a GEMM or CONV reads its B operand in the compressed
+2:4 layout, while A is read as for a dense descriptor. Each sparse K-step
+replaces two dense K-steps and carries their A elements, and the issue
+stage marks it with ``sparse`` in the step's control. An A row also carries
+one flag per position of the step, which the issue stage sets where the
+element is a NaN or an Inf (an E5M2 exponent of all ones, or an E4M3
+magnitude of ``0x7F``). The other formats have no such elements and their
+flags are 0, as are the flags and ``elems_hi`` of every dense step.
+
+============================== ======== ========================== ====================
+Format pair                    K-steps  A row per K-step           B column per K-step
+                               per
+                               block
+============================== ======== ========================== ====================
+Two MX floating-point formats  1        The block's elements 0 to  The block's 16 stored
+                                        15 in ``elems``, 16 to 31  values and its 32
+                                        in ``elems_hi``            index bits
+E2M1 x E2M1                    1        The block's 32 elements    The same
+                                        in ``elems``
+MXINT8 x MXINT8                4        Elements ``8s`` to         Stored values ``4s``
+                                        ``8s + 3`` in ``elems``,   to ``4s + 3`` and
+                                        ``8s + 4`` to ``8s + 7``   their index bits, in
+                                        in ``elems_hi``            bits 7 to 0
+============================== ======== ========================== ====================
+
+Here ``s`` is the K-step within the block. The stored values take the
+places of the first values of a dense B K-step of the same pair.
+
+A B lane reads three streams through its one port: the stored values, the
+index words and the scales. The lane reads a compressed row from its first
+word to the word that holds the last byte of its last block, and the index
+row of column ``n`` from ``idx_addr + n * idx_pitch`` in ``ceil(blocks /
+8)`` words. Scale reads go first, then index reads, then value reads, and
+the scale and index words of a later tile wait for cycles without a value
+read. In a sparse CONV the B lanes read the whole compressed weight row of
+a tile as one run of ``taps * ceil(C / 32)`` blocks, while the A lanes walk
+it tap by tap.
+
+A stored value whose position is at or past ``K``, or at or past ``C`` in
+the last block of a CONV tap, is replaced by zero before it reaches the
+PEs, whatever the scratchpad holds. The index bits are passed on as stored.
 
 Transposed operands
 ~~~~~~~~~~~~~~~~~~~
@@ -522,11 +567,11 @@ Operands            Model          Busy cycles  MACs per       Untransposed
 A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         484            100%
+Both transposed     20% stalls     100%         486            100%
 Both transposed     Banks          100%         487            100%
 =================== ============== ============ ============== ============
 
-The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
+The untransposed GEMM gave 489, 487 and 488 MACs per cycle from issue to
 done in the three models. The testbench also runs every mode under 20%
 stalls on two streams of fixed seeds, 35 and 61. They are the two of 54
 streams searched on which a B reader that starts with only its words of

@@ -2,7 +2,7 @@
 
 module dv_array
   import dv_pkg::dv_axi_ax_t, dv_pkg::dv_axi_w_t, dv_pkg::dv_axi_b_t, dv_pkg::dv_eng_cmd_t, dv_pkg::dv_eng_done_t,
-      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t,
+      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t,
       dv_pkg::SPM_WADDR_W, dv_pkg::SPM_WORD_W;
   import dv_array_pkg::*;
 #(
@@ -69,9 +69,11 @@ module dv_array
   // builds below 8 lanes keep 64 stored rows per side.
   localparam int unsigned A_TRANS_DEPTH = (ROWS >= 8) ? 128 / ROWS : 64 / ROWS;
   localparam int unsigned B_TRANS_DEPTH = (COLS >= 8) ? 128 / COLS : 64 / COLS;
-  // An A lane splits its words over two ports, so each port holds half of
-  // the lane's read-ahead
-  localparam int unsigned A_DATA_DEPTH = 4;
+  // Words held per lane port. A sparse MXFP8 step takes a word from every A
+  // lane and half a word of values plus indices and scales from every B
+  // lane, and these depths keep the sparse rate when lanes meet in the banks.
+  localparam int unsigned A_DATA_DEPTH = 8;
+  localparam int unsigned B_DATA_DEPTH = 12;
 
   logic                                                     flush;
 
@@ -124,6 +126,7 @@ module dv_array
   logic           [        COLS-1:0]                        b_issue_block_valid;
   logic           [        COLS-1:0][    BLOCK_W-1:0]       b_issue_block_data;
   logic           [        COLS-1:0][            7:0]       b_issue_block_scale;
+  logic           [        COLS-1:0][           31:0]       b_issue_block_index;
   logic                                                     issue_a_block_ready;
   logic                                                     issue_b_block_ready;
   logic           [        ROWS-1:0]                        a_issue_fill;
@@ -141,6 +144,11 @@ module dv_array
   dv_step_ctl_t                                             issue_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        issue_a;
   dv_lane_step_t  [        COLS-1:0]                        issue_b;
+  // Sparse operands of every K-step, for the grid's sparse selection
+  /* verilator lint_off UNUSEDSIGNAL */
+  dv_a_ext_t      [        ROWS-1:0]                        issue_a_ext;
+  logic           [        COLS-1:0][           31:0]       issue_b_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                     issue_idle;
 
   dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
@@ -247,6 +255,9 @@ module dv_array
         .issue_lane_block_ready   (issue_a_block_ready),
         .lane_issue_block_data    (a_issue_block_data[i]),
         .lane_issue_block_scale   (a_issue_block_scale[i]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .lane_issue_block_index   (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .lane_issue_fill          (a_issue_fill[i]),
         .lane_idle                (a_lane_idle[i])
     );
@@ -257,7 +268,9 @@ module dv_array
         .LANE        (j),
         .TILE_DEPTH  (SEGMENT_DEPTH),
         .SHARED      (TRAINING),
-        .SHARED_DEPTH(B_TRANS_DEPTH)
+        .DATA_DEPTH  (B_DATA_DEPTH),
+        .SHARED_DEPTH(B_TRANS_DEPTH),
+        .INDICES     (1'b1)
     ) u_lane (
         .clk                      (clk),
         .rst_n                    (rst_n),
@@ -284,6 +297,7 @@ module dv_array
         .issue_lane_block_ready   (issue_b_block_ready),
         .lane_issue_block_data    (b_issue_block_data[j]),
         .lane_issue_block_scale   (b_issue_block_scale[j]),
+        .lane_issue_block_index   (b_issue_block_index[j]),
         .lane_issue_fill          (b_issue_fill[j]),
         .lane_idle                (b_lane_idle[j])
     );
@@ -413,6 +427,7 @@ module dv_array
       .issue_b_block_ready     (issue_b_block_ready),
       .b_issue_block_data      (b_block_data),
       .b_issue_block_scale     (b_issue_block_scale),
+      .b_issue_block_index     (b_issue_block_index),
       .a_issue_fill            (a_issue_fill),
       .b_issue_fill            (b_issue_fill),
       .reload_issue_grant      (reload_issue_grant),
@@ -421,6 +436,8 @@ module dv_array
       .issue_array_ctl         (issue_ctl),
       .issue_array_a           (issue_a),
       .issue_array_b           (issue_b),
+      .issue_array_a_ext       (issue_a_ext),
+      .issue_array_b_index     (issue_b_index),
       .issue_idle              (issue_idle)
   );
 

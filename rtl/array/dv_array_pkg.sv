@@ -25,6 +25,11 @@ package dv_array_pkg;
     logic                     wide;
     logic [WORDS_W-1:0]       row_words;
     logic [4:0]               lanes;
+    logic                     sparse;
+    logic [BLOCKS_W-1:0]      tap_blocks;
+    logic [SPM_ADDR_W-1:0]    index_base;
+    logic [SPM_ADDR_W-1:0]    index_pitch;
+    logic [WORDS_W-1:0]       index_words;
   } dv_lane_tile_t;
 
   // Row of one A lane in a convolution tap
@@ -53,6 +58,7 @@ package dv_array_pkg;
     logic [BLOCKS_W-1:0] blocks;
     logic                acc_load;
     logic                depthwise;
+    logic                sparse;
     logic [4:0]          channel;
   } dv_issue_tile_t;
 
@@ -91,6 +97,14 @@ package dv_array_pkg;
     endcase
   endfunction
 
+  // Bytes of one block, in 4-byte units, as stored dense or as the 16
+  // values of a compressed block
+  function automatic logic [3:0] block_quads(dv_fmt_e fmt, logic compressed);
+    logic [3:0] dense;
+    dense = {block_units(fmt), 1'b0};
+    block_quads = compressed ? (dense >> 1) : dense;
+  endfunction
+
   // Element width in bits
   function automatic logic [4:0] elem_bits(dv_fmt_e fmt);
     case (fmt)
@@ -112,6 +126,11 @@ package dv_array_pkg;
     end else begin
       pair_steps = 4'd2;
     end
+  endfunction
+
+  // K-steps per block of a sparse format pair
+  function automatic logic [3:0] sparse_steps(dv_fmt_e fmt_a);
+    sparse_steps = (fmt_a == FMT_MXINT8) ? 4'd4 : 4'd1;
   endfunction
 
   // Bits of one lane's K-step, in 32-bit units

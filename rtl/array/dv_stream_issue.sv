@@ -1,7 +1,8 @@
 // Streamer block issue
 
 module dv_stream_issue
-  import dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_fmt_e;
+  import dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t, dv_pkg::dv_fmt_e, dv_pkg::FMT_MXINT8,
+      dv_pkg::FMT_E5M2, dv_pkg::FMT_E4M3, dv_pkg::FMT_E2M1;
   import dv_array_pkg::*;
 #(
     parameter int unsigned ROWS = dv_pkg::ROWS,
@@ -22,6 +23,7 @@ module dv_stream_issue
     output logic                                   issue_b_block_ready,
     input  logic           [COLS-1:0][BLOCK_W-1:0] b_issue_block_data,
     input  logic           [COLS-1:0][        7:0] b_issue_block_scale,
+    input  logic           [COLS-1:0][       31:0] b_issue_block_index,
     input  logic           [ROWS-1:0]              a_issue_fill,
     input  logic           [COLS-1:0]              b_issue_fill,
     input  logic                                   reload_issue_grant,
@@ -30,6 +32,8 @@ module dv_stream_issue
     output dv_step_ctl_t                           issue_array_ctl,
     output dv_lane_step_t  [ROWS-1:0]              issue_array_a,
     output dv_lane_step_t  [COLS-1:0]              issue_array_b,
+    output dv_a_ext_t      [ROWS-1:0]              issue_array_a_ext,
+    output logic           [COLS-1:0][       31:0] issue_array_b_index,
     output logic                                   issue_idle
 );
 
@@ -56,6 +60,7 @@ module dv_stream_issue
   logic           [    ROWS-1:0][        7:0] a_scale_q;
   logic           [    COLS-1:0][BLOCK_W-1:0] b_block_q;
   logic           [    COLS-1:0][        7:0] b_scale_q;
+  logic           [    COLS-1:0][       31:0] b_index_q;
 
   logic                                       last_step;
   logic                                       lanes_ready;
@@ -66,15 +71,16 @@ module dv_stream_issue
   logic                                       next_last_block;
   dv_issue_tile_t                             next_tile;
   logic           [BLOCKS_W-1:0]              next_blocks_left;
-  logic           [         2:0]              a_units;
-  logic           [         2:0]              b_units;
+  logic           [         3:0]              a_units;
+  logic           [         3:0]              b_units;
+  logic           [         2:0]              dense_units;
+  logic                                       a_pair;
   logic           [  STEP_W-1:0]              a_mask;
   logic           [  STEP_W-1:0]              b_mask;
 
   // Move the tile's first channel to element 0 of a depthwise step. The
   // channel is a multiple of COLS, so only 32 / COLS shifts exist per width.
-  function automatic logic [BLOCK_W-1:0] channel_pick(logic [BLOCK_W-1:0] block, dv_fmt_e fmt,
-                                                      logic [4:0] channel);
+  function automatic logic [BLOCK_W-1:0] channel_pick(logic [BLOCK_W-1:0] block, dv_fmt_e fmt, logic [4:0] channel);
     channel_pick = block;
     for (int p = 0; p < 32 / COLS; p++) begin
       if (channel == 5'(p * COLS)) begin
@@ -114,8 +120,7 @@ module dv_stream_issue
   assign last_step = busy_q && (step_q == cur_tile_q.steps - 1'b1);
   assign lanes_ready = (&a_issue_block_valid) && (&b_issue_block_valid);
   assign new_tile = !in_tile_q && tile_valid && (grant_count_q != '0) && (held_tiles_q != 2'd2);
-  assign start_block = !flush && slot_free_q && lanes_ready && (in_tile_q || new_tile) && drain_clear &&
-      fill_done;
+  assign start_block = !flush && slot_free_q && lanes_ready && (in_tile_q || new_tile) && drain_clear && fill_done;
 
   // Start from an idle array only once every lane reports its read-ahead
   // filled. The lanes of a new job contend for the same banks while they
@@ -201,15 +206,23 @@ module dv_stream_issue
     end
   end
 
-  // Load blocks and shift one K-step out per cycle
-  assign a_units = step_units(cur_tile_q.fmt_a, cur_tile_q.steps);
-  assign b_units = step_units(cur_tile_q.fmt_b, cur_tile_q.steps);
+  // Load blocks and shift one K-step out per cycle. A sparse step takes the A
+  // elements of the two dense steps it replaces (one for E2M1 against E2M1)
+  // and 16 stored B values, or 8 A elements and 4 values for MXINT8.
+  assign dense_units = step_units(cur_tile_q.fmt_a, pair_steps(cur_tile_q.fmt_a, cur_tile_q.fmt_b));
+  assign a_pair = cur_tile_q.sparse && (pair_steps(cur_tile_q.fmt_a, cur_tile_q.fmt_b) != 4'd1);
+  assign a_units = a_pair ? {dense_units, 1'b0} : {1'b0, step_units(cur_tile_q.fmt_a, cur_tile_q.steps)};
+  assign b_units = !cur_tile_q.sparse ? {1'b0, step_units(
+      cur_tile_q.fmt_b, cur_tile_q.steps
+  )} : ((cur_tile_q.fmt_a == FMT_MXINT8) ? 4'd1 : {1'b0, step_units(
+      cur_tile_q.fmt_b, 4'd2
+  )});
 
   always_ff @(posedge clk) begin
     if (start_block) begin
       for (int i = 0; i < ROWS; i++) begin
-        a_block_q[i] <= next_tile.depthwise ? channel_pick(
-            a_issue_block_data[i], next_tile.fmt_a, next_tile.channel) : a_issue_block_data[i];
+        a_block_q[i] <= next_tile.depthwise ? channel_pick(a_issue_block_data[i], next_tile.fmt_a, next_tile.channel) :
+            a_issue_block_data[i];
       end
       a_scale_q <= a_issue_block_scale;
       for (int j = 0; j < COLS; j++) begin
@@ -217,16 +230,19 @@ module dv_stream_issue
             b_issue_block_data[0], next_tile.fmt_b, next_tile.channel
         ) : b_issue_block_data[j];
         b_scale_q[j] <= next_tile.depthwise ? b_issue_block_scale[0] : b_issue_block_scale[j];
+        b_index_q[j] <= b_issue_block_index[j];
       end
     end else if (close_block) begin
       a_block_q <= '0;
       b_block_q <= '0;
+      b_index_q <= '0;
     end else if (busy_q && !last_step) begin
       for (int i = 0; i < ROWS; i++) begin
         a_block_q[i] <= a_block_q[i] >> {a_units, 5'd0};
       end
       for (int j = 0; j < COLS; j++) begin
         b_block_q[j] <= b_block_q[j] >> {b_units, 5'd0};
+        b_index_q[j] <= b_index_q[j] >> 8;
       end
     end
   end
@@ -243,15 +259,15 @@ module dv_stream_issue
     issue_array_ctl.block_last  = last_step;
     issue_array_ctl.tile_first  = busy_q && (step_q == '0) && first_block_q;
     issue_array_ctl.tile_last   = last_step && last_block_q;
+    issue_array_ctl.sparse      = busy_q && cur_tile_q.sparse;
   end
 
   // Only the K-step's own elements leave the lane
   always_comb begin
     for (int i = 0; i < STEP_W; i++) begin
-      a_mask[i] = (8'(i) <
-                   (cur_tile_q.depthwise ? {elem_bits(cur_tile_q.fmt_a), 3'd0} : {a_units, 5'd0}));
-      b_mask[i] = (8'(i) <
-                   (cur_tile_q.depthwise ? {elem_bits(cur_tile_q.fmt_b), 3'd0} : {b_units, 5'd0}));
+      a_mask[i] = (9'(i) < (cur_tile_q.depthwise ? {1'b0, elem_bits(cur_tile_q.fmt_a), 3'd0} :
+                            (a_pair ? {1'b0, dense_units, 5'd0} : {a_units, 5'd0})));
+      b_mask[i] = (9'(i) < (cur_tile_q.depthwise ? {1'b0, elem_bits(cur_tile_q.fmt_b), 3'd0} : {b_units, 5'd0}));
     end
     for (int i = 0; i < ROWS; i++) begin
       issue_array_a[i].elems = a_block_q[i][STEP_W-1:0] & a_mask;
@@ -260,6 +276,27 @@ module dv_stream_issue
     for (int j = 0; j < COLS; j++) begin
       issue_array_b[j].elems = b_block_q[j][STEP_W-1:0] & b_mask;
       issue_array_b[j].scale = b_scale_q[j];
+      issue_array_b_index[j] = !cur_tile_q.sparse ? 32'd0 :
+          ((cur_tile_q.fmt_a == FMT_MXINT8) ? {24'd0, b_index_q[j][7:0]} : b_index_q[j]);
+    end
+  end
+
+  // Second dense step of a sparse step, and the NaN or Inf flag of every A
+  // position. Only the FP8 formats hold such elements, and their sparse step
+  // is a whole block of 32 bytes.
+  always_comb begin
+    for (int i = 0; i < ROWS; i++) begin
+      issue_array_a_ext[i] = '0;
+      if (a_pair) begin
+        issue_array_a_ext[i].elems_hi = 128'(a_block_q[i] >> {dense_units, 5'd0}) & a_mask;
+      end
+      for (int p = 0; p < 32; p++) begin
+        if (cur_tile_q.sparse && (cur_tile_q.fmt_a == FMT_E5M2)) begin
+          issue_array_a_ext[i].special[p] = (a_block_q[i][8*p+2+:5] == 5'h1f);
+        end else if (cur_tile_q.sparse && (cur_tile_q.fmt_a == FMT_E4M3)) begin
+          issue_array_a_ext[i].special[p] = (a_block_q[i][8*p+:7] == 7'h7f);
+        end
+      end
     end
   end
 

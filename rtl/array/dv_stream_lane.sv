@@ -11,6 +11,7 @@ module dv_stream_lane
     parameter bit SHARED = 1'b0,
     parameter int unsigned SHARED_DEPTH = 4,
     parameter bit SECOND = 1'b0,
+    parameter bit INDICES = 1'b0,
     localparam int unsigned PORTS = SECOND ? 2 : 1,
     localparam int unsigned SCALE_PORT = PORTS - 1,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
@@ -45,6 +46,7 @@ module dv_stream_lane
     input  logic                            issue_lane_block_ready,
     output logic          [    BLOCK_W-1:0] lane_issue_block_data,
     output logic          [            7:0] lane_issue_block_scale,
+    output logic          [           31:0] lane_issue_block_index,
     output logic                            lane_issue_fill,
     output logic                            lane_idle
 );
@@ -53,7 +55,7 @@ module dv_stream_lane
   typedef struct packed {
     logic                   active;
     logic [SPM_WADDR_W-1:0] row_word;
-    logic [1:0]             start;
+    logic [2:0]             start;
     logic [WORDS_W-1:0]     row_words;
     logic [SPM_ADDR_W-1:0]  scale_addr;
     dv_fmt_e                fmt;
@@ -61,6 +63,10 @@ module dv_stream_lane
     logic [TAIL_W-1:0]      tail;
     logic [2:0]             dead;
     logic                   wide;
+    logic                   sparse;
+    logic [BLOCKS_W-1:0]    tap_blocks;
+    logic [SPM_WADDR_W-1:0] index_word;
+    logic [WORDS_W-1:0]     index_words;
   } lane_tile_t;
 
   lane_tile_t                     tile_mem_q        [TILE_DEPTH];
@@ -69,9 +75,10 @@ module dv_stream_lane
   logic        [    TILE_PTR_W:0] tile_unpack_ptr_q;
   logic                           tile_push;
   lane_tile_t                     tile_new;
-  // Rows start on an 8-byte boundary
+  // Rows start on a 4-byte boundary and index rows on a word
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  SPM_ADDR_W-1:0] tile_row_addr;
+  logic        [  SPM_ADDR_W-1:0] tile_index_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Data walk of each port
@@ -99,12 +106,29 @@ module dv_stream_lane
   logic        [    TILE_PTR_W:0] scale_lead;
   logic                           scale_ahead;
 
+  // Index words of a compressed row
+  // Each walker reads its own fields of the tile
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_tile_t                     index_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           index_tile_valid;
+  logic        [    TILE_PTR_W:0] tile_index_ptr_q;
+  logic        [     WORDS_W-1:0] index_count_q;
+  logic                           index_req_want;
+  logic                           index_tile_end;
+  logic                           index_take;
+  logic        [    TILE_PTR_W:0] index_lead;
+  logic                           index_ahead;
+
   // Port outputs
   logic        [       PORTS-1:0] port_req_valid;
   dv_spm_req_t                    port_req          [     PORTS];
   dv_spm_rsp_t                    port_rsp          [     PORTS];
   logic        [       PORTS-1:0] port_req_ready;
   logic        [       PORTS-1:0] port_scale_take;
+  logic        [       PORTS-1:0] port_index_take;
+  logic        [       PORTS-1:0] port_index_valid;
+  logic        [  SPM_WORD_W-1:0] port_index_word   [     PORTS];
   logic        [       PORTS-1:0] port_data_valid;
   logic        [  SPM_WORD_W-1:0] port_data_word    [     PORTS];
   logic        [       PORTS-1:0] port_data_pop;
@@ -125,6 +149,9 @@ module dv_stream_lane
   logic                           scale_valid;
   logic        [  SPM_WORD_W-1:0] scale_word;
   logic                           scale_pop;
+  logic                           index_valid;
+  logic        [  SPM_WORD_W-1:0] index_word;
+  logic                           index_pop;
   logic        [  DATA_COUNT_W:0] fill_words;
 
   logic                           unpack_tile_valid;
@@ -141,11 +168,13 @@ module dv_stream_lane
   assign tile_row_addr = walk_lane_tile.own_rows ? ({walk_lane_row.word, 5'd0} + walk_lane_tile.base) :
       (walk_lane_tile.base + SPM_ADDR_W'(LANE) * walk_lane_tile.pitch);
 
+  assign tile_index_addr = walk_lane_tile.index_base + SPM_ADDR_W'(LANE) * walk_lane_tile.index_pitch;
+
   always_comb begin
     tile_new = '0;
     tile_new.active = (5'(LANE) < walk_lane_tile.lanes);
     tile_new.row_word = tile_row_addr[SPM_ADDR_W-1:5];
-    tile_new.start = tile_row_addr[4:3];
+    tile_new.start = tile_row_addr[4:2];
     if (walk_lane_tile.own_rows) begin
       tile_new.active = tile_new.active && walk_lane_row.valid;
     end
@@ -157,6 +186,10 @@ module dv_stream_lane
     tile_new.tail = walk_lane_tile.tail;
     tile_new.dead = walk_lane_tile.dead;
     tile_new.wide = walk_lane_tile.wide;
+    tile_new.sparse = INDICES && walk_lane_tile.sparse;
+    tile_new.tap_blocks = walk_lane_tile.tap_blocks;
+    tile_new.index_word = tile_index_addr[SPM_ADDR_W-1:5];
+    tile_new.index_words = walk_lane_tile.index_words;
   end
 
   always_ff @(posedge clk) begin
@@ -257,8 +290,33 @@ module dv_stream_lane
     end
   end
 
+  // Index words of a compressed row, on the port of the scales
+  assign index_tile_valid = (tile_index_ptr_q != tile_wr_ptr_q);
+  assign index_tile = tile_mem_q[tile_index_ptr_q[TILE_PTR_W-1:0]];
+  assign index_req_want = INDICES && !flush && index_tile_valid && index_tile.active && index_tile.sparse;
+  assign index_tile_end = index_tile_valid && (!index_tile.active || !index_tile.sparse ||
+      (index_take && (index_count_q == index_tile.index_words - 1'b1)));
+  assign index_take = port_index_take[SCALE_PORT];
+  assign index_lead = tile_index_ptr_q - tile_data_ptr_q[SCALE_PORT];
+  assign index_ahead = (index_lead != '0) && !index_lead[TILE_PTR_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_index_ptr_q <= '0;
+      index_count_q    <= '0;
+    end else if (flush) begin
+      tile_index_ptr_q <= '0;
+      index_count_q    <= '0;
+    end else if (index_tile_end) begin
+      tile_index_ptr_q <= tile_index_ptr_q + 1'b1;
+      index_count_q    <= '0;
+    end else if (index_take) begin
+      index_count_q <= index_count_q + 1'b1;
+    end
+  end
+
   // Read ports. The first carries the transpose stage's reads, the last the
-  // scales.
+  // scales and indices.
   assign port_req_ready[0] = spm_lane_req_ready;
   assign port_rsp[0] = spm_lane_rsp;
   assign lane_spm_req_valid = port_req_valid[0];
@@ -284,6 +342,7 @@ module dv_stream_lane
         .DATA_DEPTH  (DATA_DEPTH),
         .SCALE_DEPTH (SCALE_DEPTH),
         .SCALES      (p == SCALE_PORT),
+        .INDICES     (INDICES && (p == SCALE_PORT)),
         .SHARED      (SHARED && (p == 0)),
         .SHARED_DEPTH(SHARED_DEPTH)
     ) u_port (
@@ -297,9 +356,14 @@ module dv_stream_lane
         .scale_addr        (scale_word_now),
         .scale_defer       (scale_ahead),
         .scale_pop         (scale_pop),
+        .index_want        ((p == SCALE_PORT) && index_req_want),
+        .index_addr        (index_tile.index_word + SPM_WADDR_W'(index_count_q)),
+        .index_defer       (index_ahead),
+        .index_pop         (index_pop),
         .shared_valid      (trans_lane_req_valid),
         .shared_addr       (trans_lane_req_addr),
         .scale_take        (port_scale_take[p]),
+        .index_take        (port_index_take[p]),
         .shared_ready      (shared_ready),
         .shared_rsp_valid  (shared_rsp_valid),
         .port_spm_req_valid(port_req_valid[p]),
@@ -313,6 +377,8 @@ module dv_stream_lane
         .data_resv         (port_data_resv[p]),
         .scale_valid       (port_scale_valid[p]),
         .scale_word        (port_scale_word[p]),
+        .index_valid       (port_index_valid[p]),
+        .index_word        (port_index_word[p]),
         .port_idle         (port_idle[p])
     );
 
@@ -347,6 +413,8 @@ module dv_stream_lane
   assign data_word   = port_data_word[pick];
   assign scale_valid = port_scale_valid[SCALE_PORT];
   assign scale_word  = port_scale_word[SCALE_PORT];
+  assign index_valid = port_index_valid[SCALE_PORT];
+  assign index_word  = port_index_word[SCALE_PORT];
 
   // Hold words for about six more K-steps, one read's round trip through the
   // scratchpad, before the first K-step from an idle array. MXINT8 and BF16
@@ -384,6 +452,8 @@ module dv_stream_lane
       .tile_wide        (unpack_tile.wide),
       .tile_start       (unpack_tile.start),
       .tile_scale_offset(unpack_tile.scale_addr[4:0]),
+      .tile_sparse      (unpack_tile.sparse),
+      .tile_tap_blocks  (unpack_tile.tap_blocks),
       .tile_done        (unpack_tile_done),
       .data_valid       (data_valid),
       .data_word        (data_word),
@@ -391,10 +461,14 @@ module dv_stream_lane
       .scale_valid      (scale_valid),
       .scale_word       (scale_word),
       .scale_pop        (scale_pop),
+      .index_valid      (index_valid),
+      .index_word       (index_word),
+      .index_pop        (index_pop),
       .block_valid      (lane_issue_block_valid),
       .block_ready      (issue_lane_block_ready),
       .block_data       (lane_issue_block_data),
       .block_scale      (lane_issue_block_scale),
+      .block_index      (lane_issue_block_index),
       .unpack_idle      (unpack_idle)
   );
 

@@ -50,7 +50,8 @@ module dv_stream_walk
     WALK_SIZE,
     WALK_WORDS,
     WALK_CONV,
-    WALK_TILES
+    WALK_TILES,
+    WALK_SPARSE
   } walk_state_e;
 
   walk_state_e                       walk_state_q;
@@ -85,6 +86,15 @@ module dv_stream_walk
   logic                              acc_load_q;
   logic                              trans_a_q;
   logic                              trans_b_q;
+  logic                              sparse_q;
+  logic          [   SPM_ADDR_W-1:0] index_addr_q;
+  logic          [   SPM_ADDR_W-1:0] index_pitch_q;
+  logic          [      WORDS_W-1:0] index_words_q;
+  logic          [   SPM_ADDR_W-1:0] index_tile_q;
+  // Only whole words of the rounded-up sums count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     BLOCKS_W+3:0] b_sparse_quads;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [             15:0] k_q;
   logic          [              3:0] panel_q;
   logic          [              3:0] steps_q;
@@ -183,12 +193,8 @@ module dv_stream_walk
   // Size the blocks of a row or of a kernel tap
   assign bf16 = (gemm.fmt_a == FMT_BF16);
   assign k_round = bf16 ? ({1'b0, gemm.k} + 17'd3) : ({1'b0, gemm.k} + 17'd31);
-  assign a_units = (BLOCKS_W + 3)'(seg_blocks_q) * (BLOCKS_W + 3)'(block_units(
-      fmt_a_q
-  )) + (BLOCKS_W + 3)'(3);
-  assign b_units = (BLOCKS_W + 3)'(seg_blocks_q) * (BLOCKS_W + 3)'(block_units(
-      fmt_b_q
-  )) + (BLOCKS_W + 3)'(3);
+  assign a_units = (BLOCKS_W + 3)'(seg_blocks_q) * (BLOCKS_W + 3)'(block_units(fmt_a_q)) + (BLOCKS_W + 3)'(3);
+  assign b_units = (BLOCKS_W + 3)'(seg_blocks_q) * (BLOCKS_W + 3)'(block_units(fmt_b_q)) + (BLOCKS_W + 3)'(3);
 
   // A BF16 tap is read as groups of 4 channels, 8 to a block of 32, and the
   // groups past C in its last block are dead
@@ -216,7 +222,7 @@ module dv_stream_walk
       ta_walk_seg_ready && tb_walk_seg_ready &&
       (!first_seg_q || (issue_walk_tile_ready && out_walk_tile_ready));
   assign walk_a_tile_valid = seg_fire;
-  assign walk_b_tile_valid = seg_fire;
+  assign walk_b_tile_valid = seg_fire && (!sparse_q || first_seg_q);
   assign walk_ta_seg_valid = seg_fire;
   assign walk_tb_seg_valid = seg_fire;
   assign walk_issue_tile_valid = seg_fire && first_seg_q;
@@ -242,15 +248,20 @@ module dv_stream_walk
     walk_b_tile.own_rows = 1'b0;
     walk_b_tile.base = b_tile_q + b_tap_q + b_channel_offset;
     walk_b_tile.pitch = b_pitch_q;
-    walk_b_tile.scale_base  = b_scale_tile_q + b_tap_scale_q + (depthwise_q ? SPM_ADDR_W'(channel_q[15:5]) : '0);
+    walk_b_tile.scale_base = b_scale_tile_q + b_tap_scale_q + (depthwise_q ? SPM_ADDR_W'(channel_q[15:5]) : '0);
     walk_b_tile.scale_pitch = b_scale_pitch_q;
     walk_b_tile.fmt = fmt_b_q;
-    walk_b_tile.blocks = seg_blocks_q;
+    walk_b_tile.blocks = sparse_q ? tile_blocks_q : seg_blocks_q;
     walk_b_tile.tail = tail_q;
     walk_b_tile.dead = dead_q;
     walk_b_tile.wide = dw_bf16;
     walk_b_tile.row_words = depthwise_q ? b_channel_words : b_words_q;
     walk_b_tile.lanes = trans_b_q ? 5'd0 : (depthwise_q ? 5'd1 : b_lanes);
+    walk_b_tile.sparse = sparse_q;
+    walk_b_tile.tap_blocks = seg_blocks_q;
+    walk_b_tile.index_base = index_tile_q;
+    walk_b_tile.index_pitch = index_pitch_q;
+    walk_b_tile.index_words = index_words_q;
 
     // Transposed operands skip the lanes and go through the transpose stages
     walk_ta_seg = '0;
@@ -276,6 +287,7 @@ module dv_stream_walk
     walk_issue_tile.blocks = tile_blocks_q;
     walk_issue_tile.acc_load = acc_load_q;
     walk_issue_tile.depthwise = depthwise_q;
+    walk_issue_tile.sparse = sparse_q;
     walk_issue_tile.channel = dw_bf16 ? {3'd0, channel_q[1:0]} : channel_q[4:0];
 
     walk_out_tile = '0;
@@ -307,6 +319,9 @@ module dv_stream_walk
           walk_state_q <= WALK_WORDS;
         end
         WALK_WORDS: begin
+          walk_state_q <= sparse_q ? WALK_SPARSE : (conv_q ? WALK_CONV : WALK_TILES);
+        end
+        WALK_SPARSE: begin
           walk_state_q <= conv_q ? WALK_CONV : WALK_TILES;
         end
         WALK_CONV: begin
@@ -345,8 +360,18 @@ module dv_stream_walk
       mem_q       <= TRAINING && (gemm.out_kind == OUT_MEM);
       trans_a_q   <= TRAINING && (gemm.hdr.opcode == OP_GEMM) && gemm.trans_a;
       trans_b_q   <= TRAINING && (gemm.hdr.opcode == OP_GEMM) && gemm.trans_b;
+      sparse_q    <= (gemm.hdr.opcode != OP_DWCONV) && gemm.sparse;
       k_q         <= gemm.k;
-      steps_q     <= (gemm.hdr.opcode == OP_DWCONV) ? 4'd1 : pair_steps(gemm.fmt_a, gemm.fmt_b);
+      if (gemm.hdr.opcode == OP_DWCONV) begin
+        steps_q <= 4'd1;
+      end else if (gemm.sparse) begin
+        steps_q <= sparse_steps(gemm.fmt_a);
+      end else begin
+        steps_q <= pair_steps(gemm.fmt_a, gemm.fmt_b);
+      end
+      // GEMM and CONV keep the index fields in the same bits
+      index_addr_q  <= {gemm.idx_addr_hi, gemm.idx_addr_lo};
+      index_pitch_q <= {gemm.idx_pitch_hi, gemm.idx_pitch_lo};
       if (gemm.hdr.opcode == OP_DWCONV) begin
         panel_q         <= 4'd1;
         m_q             <= M_W'(conv.out_h) * M_W'(conv.out_w);
@@ -412,12 +437,22 @@ module dv_stream_walk
       stripes_q     <= M_W'(({1'b0, m_q} + (M_W + 1)'(ROWS - 1)) >> ROWS_LOG2);
       col_tiles_q   <= N_W'(({1'b0, n_q} + (N_W + 1)'(COLS - 1)) >> COLS_LOG2);
     end
+
+    // A compressed B row holds the blocks of every tap back to back, so the B
+    // lanes walk it as one segment per tile, one index word per 8 blocks
+    if (walk_state_q == WALK_SPARSE) begin
+      b_words_q     <= WORDS_W'(b_sparse_quads >> 3);
+      index_words_q <= WORDS_W'(({4'd0, tile_blocks_q} + (BLOCKS_W + 4)'(7)) >> 3);
+    end
   end
+
+  assign b_sparse_quads = (BLOCKS_W + 4)'(tile_blocks_q) * (BLOCKS_W + 4)'(block_quads(
+      fmt_b_q, 1'b1
+  )) + (BLOCKS_W + 4)'(7);
 
   // Find the block offset of a channel group, from the channel's 4-channel
   // group number
-  function automatic logic [13:0] channel_units(logic [13:0] quad, dv_fmt_e fmt, logic depthwise,
-                                                logic wide);
+  function automatic logic [13:0] channel_units(logic [13:0] quad, dv_fmt_e fmt, logic depthwise, logic wide);
     if (!depthwise) begin
       channel_units = '0;
     end else if (wide) begin
@@ -449,12 +484,8 @@ module dv_stream_walk
   assign dw_bf16 = depthwise_q && (fmt_a_q == FMT_BF16);
   assign a_channel_offset = SPM_ADDR_W'({a_channel_units_q, 3'd0});
   assign b_channel_offset = SPM_ADDR_W'({b_channel_units_q, 3'd0});
-  assign a_channel_sum = 4'(a_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
-      fmt_a_q
-  ))) + 4'd3;
-  assign b_channel_sum = 4'(b_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(
-      fmt_b_q
-  ))) + 4'd3;
+  assign a_channel_sum = 4'(a_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(fmt_a_q))) + 4'd3;
+  assign b_channel_sum = 4'(b_channel_units_q[1:0]) + (dw_bf16 ? 4'd2 : 4'(block_units(fmt_b_q))) + 4'd3;
   assign a_channel_words = WORDS_W'(a_channel_sum[3:2]);
   assign b_channel_words = WORDS_W'(b_channel_sum[3:2]);
 
@@ -521,6 +552,7 @@ module dv_stream_walk
       a_scale_panel_q  <= a_scale_addr_q;
       b_tile_q         <= b_addr_q;
       b_scale_tile_q   <= b_scale_addr_q;
+      index_tile_q     <= index_addr_q;
       b_tap_q          <= '0;
       b_tap_scale_q    <= '0;
       out_stripe_q     <= out_addr_q;
@@ -552,6 +584,7 @@ module dv_stream_walk
         if (!depthwise_q) begin
           b_tile_q       <= b_tile_q + b_tile_step;
           b_scale_tile_q <= b_scale_tile_q + (SPM_ADDR_W'(b_scale_pitch_q) << COLS_LOG2);
+          index_tile_q   <= index_tile_q + (index_pitch_q << COLS_LOG2);
         end
         out_col_q <= out_col_q + SPM_ADDR_W'(COLS * 4);
         n_left_q  <= n_left_q - (N_W + 1)'(COLS);
@@ -569,6 +602,7 @@ module dv_stream_walk
         m_panel_left_q   <= m_left_q - (M_W + 1)'(ROWS);
         b_tile_q         <= b_addr_q;
         b_scale_tile_q   <= b_scale_addr_q;
+        index_tile_q     <= index_addr_q;
         n_left_q         <= {1'b0, n_q};
       end
     end

@@ -506,6 +506,12 @@ package dv_pkg;
     logic [7:0]   scale;
   } dv_lane_step_t;
 
+  // Sparse extension of one A lane's K-step
+  typedef struct packed {
+    logic [127:0] elems_hi;
+    logic [31:0]  special;
+  } dv_a_ext_t;
+
   // Step markers that travel with every K-step
   typedef struct packed {
     logic    valid;
@@ -517,6 +523,7 @@ package dv_pkg;
     logic    block_last;
     logic    tile_first;
     logic    tile_last;
+    logic    sparse;
   } dv_step_ctl_t;
 
 endpackage

@@ -41,15 +41,19 @@ bind dv_array dv_array_checker #(
 );
 
 bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .flush             (flush),
-    .unpack_tile_valid (unpack_tile_valid),
-    .unpack_tile_active(unpack_tile.active),
-    .unpack_tile_words (unpack_tile.row_words),
-    .unpack_tile_done  (unpack_tile_done),
-    .data_pop          (data_pop),
-    .data_valid        (data_valid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .flush                  (flush),
+    .unpack_tile_valid      (unpack_tile_valid),
+    .unpack_tile_active     (unpack_tile.active),
+    .unpack_tile_sparse     (unpack_tile.sparse),
+    .unpack_tile_words      (unpack_tile.row_words),
+    .unpack_tile_index_words(unpack_tile.index_words),
+    .unpack_tile_done       (unpack_tile_done),
+    .data_pop               (data_pop),
+    .data_valid             (data_valid),
+    .index_pop              (index_pop),
+    .index_valid            (index_valid)
 );
 
 bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (
@@ -64,6 +68,8 @@ bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (
     .data_fifo_push     (data_push),
     .scale_fifo_in_ready(scale_fifo_in_ready),
     .scale_fifo_push    (scale_push),
+    .index_fifo_in_ready(index_fifo_in_ready),
+    .index_fifo_push    (index_push),
     .tag_out_valid      (tag_out_valid),
     .rsp_rvalid         (spm_port_rsp.rvalid),
     .data_resv          (32'(data_resv_q)),

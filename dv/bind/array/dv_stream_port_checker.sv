@@ -14,6 +14,8 @@ module dv_stream_port_checker
     input logic        data_fifo_push,
     input logic        scale_fifo_in_ready,
     input logic        scale_fifo_push,
+    input logic        index_fifo_in_ready,
+    input logic        index_fifo_push,
     input logic        tag_out_valid,
     input logic        rsp_rvalid,
     input int unsigned data_resv,
@@ -36,6 +38,8 @@ module dv_stream_port_checker
   assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready);
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_fifo_push |-> data_fifo_in_ready);
+  a_index_room :
+  assert property (@(posedge clk) disable iff (!rst_n) index_fifo_push |-> index_fifo_in_ready);
   a_scale_room :
   assert property (@(posedge clk) disable iff (!rst_n) scale_fifo_push |-> scale_fifo_in_ready);
 
