@@ -93,3 +93,8 @@ $(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|out_mem_retire
 array_out_mem_writer_MODULE := test_array_writer
 array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1
 array_out_mem_writer_TIMEOUT := 900
+
+# Sparse operand streams at the grid boundary against the compressed layout
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate,37))
+array_sparse_streams_MODULE := test_array_sparse
+array_sparse_streams_TIMEOUT := 900

@@ -1,0 +1,446 @@
+"""Sparse operand streams: the K-steps that the issue hands the grid, against
+the compressed layout of the specification."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from array_env import Allocator, ConvCase, Engine, GemmCase, place_conv, place_gemm, random_codes, steps_per_block
+from model import formats as fm
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+LANE_STEP_W = 136
+A_EXT_W = 160
+
+# Array size of the build under test, set when the engine starts
+ROWS_COLS = (16, 8)
+
+
+def dims(dut):
+    return int(dut.ROWS.value), int(dut.COLS.value)
+
+
+def compressed_bytes(fmt):
+    """Bytes of the 16 stored values of one block."""
+    return 16 * fm.element_bits(fmt) // 8
+
+
+def compress(rng, fmt, rows, blocks):
+    """Stored values and index words of 2:4-sparse rows, with random indices
+    (equal ones included) and finite values."""
+    values = random_codes(rng, fmt, (rows, blocks * 16))
+    index_words = rng.integers(0, 1 << 32, size=(rows, blocks), dtype=np.uint64)
+    return values, index_words
+
+
+def value_position(block, slot, index_word):
+    """K position that stored value slot of a block multiplies."""
+    return 32 * block + 4 * (slot // 2) + int((index_word >> (2 * slot)) & 3)
+
+
+def pack_bits(fmt, codes):
+    """Little-endian integer of element codes packed at the format's width."""
+    return int.from_bytes(fm.pack_elements(fmt, codes) + bytes(1), "little")
+
+
+def special_flags(fmt, codes):
+    """NaN or Inf flag of each A element, one bit per position."""
+    flags = 0
+    for p, code in enumerate(codes):
+        code = int(code)
+        if fmt == fm.FMT_E5M2 and (code >> 2) & 0x1F == 0x1F:
+            flags |= 1 << p
+        if fmt == fm.FMT_E4M3 and code & 0x7F == 0x7F:
+            flags |= 1 << p
+    return flags
+
+
+def a_step(fmt_a, fmt_b, block_codes, step):
+    """Elements, second half and flags of one A row in one sparse step."""
+    if fmt_a == fm.FMT_MXINT8:
+        low = block_codes[8 * step : 8 * step + 4]
+        high = block_codes[8 * step + 4 : 8 * step + 8]
+        return pack_bits(fmt_a, low), pack_bits(fmt_a, high), 0
+    flags = special_flags(fmt_a, block_codes)
+    if fmt_a == fm.FMT_E2M1 and fmt_b == fm.FMT_E2M1:
+        return pack_bits(fmt_a, block_codes), 0, flags
+    return pack_bits(fmt_a, block_codes[:16]), pack_bits(fmt_a, block_codes[16:]), flags
+
+
+def b_step(fmt_a, fmt_b, values, index_word, step):
+    """Stored values and index bits of one B column in one sparse step."""
+    if fmt_a == fm.FMT_MXINT8:
+        return pack_bits(fmt_b, values[4 * step : 4 * step + 4]), (int(index_word) >> (8 * step)) & 0xFF
+    return pack_bits(fmt_b, values), int(index_word)
+
+
+def expected_steps(fmt_a, fmt_b, a_rows, b_cols, blocks):
+    """Every K-step of one tile: per step, the A rows' (elems, elems_hi,
+    special, scale) and the B columns' (elems, index, scale)."""
+    steps = 4 if fmt_a == fm.FMT_MXINT8 else 1
+    out = []
+    for block in range(blocks):
+        for step in range(steps):
+            a_part = []
+            for codes, scales, valid in a_rows:
+                if not valid[block]:
+                    a_part.append((0, 0, 0, 0))
+                    continue
+                low, high, flags = a_step(fmt_a, fmt_b, codes[32 * block : 32 * block + 32], step)
+                a_part.append((low, high, flags, int(scales[block])))
+            b_part = []
+            for values, index_words, scales, valid in b_cols:
+                if not valid:
+                    b_part.append((0, 0, 0))
+                    continue
+                elems, index = b_step(fmt_a, fmt_b, values[block], index_words[block], step)
+                b_part.append((elems, index, int(scales[block])))
+            out.append((a_part, b_part))
+    return out
+
+
+class StepMonitor:
+    """Records every K-step at the issue stage's outputs."""
+
+    def __init__(self, dut, rows, cols):
+        self.dut = dut
+        self.rows = rows
+        self.cols = cols
+        self.tiles = []
+        self.sparse_flags = set()
+        inner = dut.u_dut
+        self.ctl = inner.issue_ctl
+        self.a = inner.issue_a
+        self.a_ext = inner.issue_a_ext
+        self.b = inner.issue_b
+        self.b_index = inner.issue_b_index
+        self.valid_bit = len(self.ctl.value) - 1
+
+    def field(self, value, index, width):
+        return (value >> (index * width)) & ((1 << width) - 1)
+
+    async def run(self):
+        current = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            ctl = int(self.ctl.value)
+            if not (ctl >> self.valid_bit) & 1:
+                continue
+            # Control fields, most significant first: valid, fmt_a, fmt_b,
+            # depthwise, acc_load, block_first, block_last, tile_first,
+            # tile_last, sparse
+            sparse = ctl & 1
+            tile_first = (ctl >> 2) & 1
+            self.sparse_flags.add(sparse)
+            a_value = int(self.a.value)
+            ext_value = int(self.a_ext.value)
+            b_value = int(self.b.value)
+            index_value = int(self.b_index.value)
+            a_part = []
+            for i in range(self.rows):
+                step = self.field(a_value, i, LANE_STEP_W)
+                ext = self.field(ext_value, i, A_EXT_W)
+                a_part.append((step >> 8, ext >> 32, ext & 0xFFFFFFFF, step & 0xFF))
+            b_part = []
+            for j in range(self.cols):
+                step = self.field(b_value, j, LANE_STEP_W)
+                b_part.append((step >> 8, self.field(index_value, j, 32), step & 0xFF))
+            if tile_first:
+                current = []
+                self.tiles.append((sparse, current))
+            current.append((a_part, b_part))
+
+
+def compare_tile(got, want, label):
+    assert len(got) == len(want), f"{label}: {len(got)} K-steps, expected {len(want)}"
+    for step, ((ga, gb), (wa, wb)) in enumerate(zip(got, want)):
+        for i, (g, w) in enumerate(zip(ga, wa)):
+            names = ("elems", "elems_hi", "special", "scale")
+            for name, gv, wv in zip(names, g, w):
+                assert gv == wv, f"{label}: step {step} A row {i} {name} {gv:#x}, expected {wv:#x}"
+        for j, (g, w) in enumerate(zip(gb, wb)):
+            names = ("values", "index", "scale")
+            for name, gv, wv in zip(names, g, w):
+                assert gv == wv, f"{label}: step {step} B column {j} {name} {gv:#x}, expected {wv:#x}"
+
+
+def zero_past(values, index_words, blocks, fmt, limit_of):
+    """Zero the stored values whose position the streamer must drop."""
+    kept = values.copy()
+    for row in range(kept.shape[0]):
+        for block in range(blocks):
+            for slot in range(16):
+                if not limit_of(block, slot, int(index_words[row, block])):
+                    kept[row, 16 * block + slot] = 0
+    return kept
+
+
+def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1):
+    """Place a GEMM with dense A and compressed B, and return its descriptor
+    and the expected stream of every tile in walk order. Each pitch is the
+    row's length plus slack words."""
+    case = GemmCase(fmt_a, fmt_b, m, n, k)
+    blocks = -(-k // 32)
+    a_codes = random_codes(rng, fmt_a, (m, blocks * 32))
+    if fmt_a in (fm.FMT_E5M2, fm.FMT_E4M3):
+        # Put NaN and Inf codes at random positions to exercise the flags
+        picks = rng.random((m, blocks * 32)) < 0.05
+        count = int(picks.sum())
+        low = 0x7F if fmt_a == fm.FMT_E4M3 else 0x7C | rng.integers(0, 4, size=count)
+        a_codes[picks] = low | (rng.integers(0, 2, size=count) << 7)
+    a_scales = rng.integers(118, 136, size=(m, blocks), dtype=np.uint32)
+    values, index_words = compress(rng, fmt_b, n, blocks)
+    b_scales = rng.integers(118, 136, size=(n, blocks), dtype=np.uint32)
+
+    row_bytes = 32 * (-(-blocks * fm.element_bits(fmt_a) * 4 // 32))
+    b_row_bytes = 32 * (-(-blocks * compressed_bytes(fmt_b) // 32))
+    case.a_pitch = row_bytes + 32 * slack
+    case.b_pitch = b_row_bytes + 32 * slack
+    case.a_scale_pitch = blocks + 3
+    case.b_scale_pitch = blocks + 5
+    case.out_pitch = 32 * (-(-n // 8))
+    index_pitch = 32 * (-(-4 * blocks // 32)) + 32 * slack
+    case.a_addr = alloc.take(case.a_pitch * m)
+    case.b_addr = alloc.take(case.b_pitch * n)
+    case.a_scale_addr = alloc.take(case.a_scale_pitch * m + 32, align=1) + 7
+    case.b_scale_addr = alloc.take(case.b_scale_pitch * n + 32, align=1) + 11
+    index_addr = alloc.take(index_pitch * n)
+    case.out_addr = alloc.take(case.out_pitch * m)
+
+    for row in range(m):
+        spm.image.write(case.a_addr + row * case.a_pitch, fm.pack_elements(fmt_a, a_codes[row]))
+        spm.image.write(case.a_scale_addr + row * case.a_scale_pitch, bytes(int(s) for s in a_scales[row]))
+    for col in range(n):
+        spm.image.write(case.b_addr + col * case.b_pitch, fm.pack_elements(fmt_b, values[col]))
+        spm.image.write(case.b_scale_addr + col * case.b_scale_pitch, bytes(int(s) for s in b_scales[col]))
+        words = b"".join(int(w).to_bytes(4, "little") for w in index_words[col])
+        spm.image.write(index_addr + col * index_pitch, words)
+
+    descriptor = case.descriptor()
+    descriptor.sparse = 1
+    descriptor.idx_addr_lo = index_addr & 0xFFF
+    descriptor.idx_addr_hi = index_addr >> 12
+    descriptor.idx_pitch_lo = index_pitch & 0xFFF
+    descriptor.idx_pitch_hi = index_pitch >> 12
+
+    # Elements of A past K and stored values at or past K are zero
+    a_zeroed = a_codes.copy()
+    a_zeroed[:, k:] = 0
+    kept = zero_past(values, index_words, blocks, fmt_b,
+                     lambda block, slot, word: value_position(block, slot, word) < k)
+
+    rows, cols = ROWS_COLS
+    tiles = []
+    for stripe in range(-(-m // rows)):
+        for col_tile in range(-(-n // cols)):
+            a_rows = []
+            for i in range(rows):
+                row = stripe * rows + i
+                valid = [row < m] * blocks
+                a_rows.append((a_zeroed[min(row, m - 1)], a_scales[min(row, m - 1)], valid))
+            b_cols = []
+            for j in range(cols):
+                col = col_tile * cols + j
+                c = min(col, n - 1)
+                b_cols.append((kept[c].reshape(blocks, 16), index_words[c], b_scales[c], col < n))
+            tiles.append(expected_steps(fmt_a, fmt_b, a_rows, b_cols, blocks))
+    return descriptor, tiles
+
+
+def sparse_conv(spm, alloc, rng, case):
+    """Place a CONV with compressed weights, every tap's blocks back to back,
+    and return its descriptor and the expected stream of every tile."""
+    gemm = place_conv(spm, case, alloc, rng)
+    cb = case.cblocks
+    blocks = case.taps * cb
+    values, index_words = compress(rng, case.fmt_b, case.c_out, blocks)
+    w_scales = rng.integers(118, 136, size=(case.c_out, blocks), dtype=np.uint32)
+    row_bytes = 32 * (-(-blocks * compressed_bytes(case.fmt_b) // 32))
+    case.w_pitch = row_bytes + 32
+    case.w_scale_pitch = blocks + 2
+    index_pitch = 32 * (-(-4 * blocks // 32))
+    case.w_addr = alloc.take(case.w_pitch * case.c_out)
+    case.w_scale_addr = alloc.take(case.w_scale_pitch * case.c_out + 32, align=1) + 5
+    index_addr = alloc.take(index_pitch * case.c_out)
+    for col in range(case.c_out):
+        spm.image.write(case.w_addr + col * case.w_pitch, fm.pack_elements(case.fmt_b, values[col]))
+        spm.image.write(case.w_scale_addr + col * case.w_scale_pitch, bytes(int(s) for s in w_scales[col]))
+        words = b"".join(int(w).to_bytes(4, "little") for w in index_words[col])
+        spm.image.write(index_addr + col * index_pitch, words)
+
+    descriptor = case.descriptor()
+    descriptor.sparse = 1
+    descriptor.idx_addr_lo = index_addr & 0xFFF
+    descriptor.idx_addr_hi = index_addr >> 12
+    descriptor.idx_pitch_lo = index_pitch & 0xFFF
+    descriptor.idx_pitch_hi = index_pitch >> 12
+
+    # Stored values past C in a tap's last block are zero
+    tail = case.c_in - 32 * (cb - 1)
+    kept = zero_past(values, index_words, blocks, case.fmt_b,
+                     lambda block, slot, word: block % cb != cb - 1 or value_position(0, slot, word) < tail)
+
+    # A taps outside the input read nothing and give zero blocks and scales
+    rows, cols = ROWS_COLS
+    tiles = []
+    for stripe in range(-(-case.m // rows)):
+        for col_tile in range(-(-case.n // cols)):
+            a_rows = []
+            for i in range(rows):
+                pixel = stripe * rows + i
+                valid = []
+                if pixel < case.m:
+                    oy, ox = divmod(pixel, case.out_w)
+                    for ky in range(case.kernel_h):
+                        for kx in range(case.kernel_w):
+                            iy = oy * case.stride - case.pad + ky
+                            ix = ox * case.stride - case.pad + kx
+                            inside = 0 <= iy < case.in_h and 0 <= ix < case.in_w
+                            valid += [inside] * cb
+                else:
+                    valid = [False] * blocks
+                p = min(pixel, case.m - 1)
+                a_rows.append((gemm.a_codes[p], gemm.a_scales[p], valid))
+            b_cols = []
+            for j in range(cols):
+                col = col_tile * cols + j
+                c = min(col, case.n - 1)
+                b_cols.append((kept[c].reshape(blocks, 16), index_words[c], w_scales[c], col < case.n))
+            tiles.append(expected_steps(case.fmt_a, case.fmt_b, a_rows, b_cols, blocks))
+    return descriptor, tiles
+
+
+
+async def run_streams(dut, engine, jobs, label):
+    """Issue the jobs back to back and compare every tile's K-steps."""
+    rows, cols = dims(dut)
+    monitor = StepMonitor(dut, rows, cols)
+    cocotb.start_soon(monitor.run())
+    first = len(engine.done)
+    dut._log.info("%s: issuing %d descriptors", label, len(jobs))
+    for index, (descriptor, _) in enumerate(jobs):
+        await engine.issue(first + index, descriptor)
+    await engine.wait_done(first + len(jobs), 400000)
+    await engine.wait_idle(400)
+    want = [tile for _, tiles in jobs for tile in tiles]
+    assert len(monitor.tiles) == len(want), f"{label}: {len(monitor.tiles)} tiles, expected {len(want)}"
+    for number, ((sparse, got), expected) in enumerate(zip(monitor.tiles, want)):
+        if isinstance(expected, int):
+            # A dense tile between sparse ones: its steps are checked by the
+            # functional tests, here only its mode and length
+            assert sparse == 0, f"{label}: dense tile {number} marked sparse"
+            assert len(got) == expected, f"{label}: dense tile {number} has {len(got)} K-steps, expected {expected}"
+            continue
+        assert sparse == 1, f"{label}: tile {number} not marked sparse"
+        compare_tile(got, expected, f"{label} tile {number}")
+    dut._log.info("%s: %d tiles, %d K-steps match the compressed layout", label, len(want),
+                  sum(len(tile) for tile in want if not isinstance(tile, int)))
+
+
+def dense_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k):
+    """Place a dense GEMM and return its descriptor and each tile's K-step count."""
+    case = GemmCase(fmt_a, fmt_b, m, n, k)
+    place_gemm(spm, case, alloc, rng)
+    rows, cols = ROWS_COLS
+    tiles = -(-m // rows) * -(-n // cols)
+    return case.descriptor(), [case.blocks * steps_per_block(fmt_a, fmt_b)] * tiles
+
+
+async def start(dut, seed):
+    global ROWS_COLS
+    rows, cols = dims(dut)
+    ROWS_COLS = (rows, cols)
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=seed)
+    return engine
+
+
+@cocotb.test()
+async def sparse_gemm_streams(dut):
+    """Sparse GEMMs in every B format, MXINT8 and E2M1 against E2M1, with K
+    tails and dense GEMMs between them, against the compressed layout at the
+    grid boundary."""
+    engine = await start(dut, SEED)
+    rng = np.random.default_rng(SEED)
+    alloc = Allocator()
+    rows, cols = ROWS_COLS
+    pairs = [(fm.FMT_E4M3, fm.FMT_E4M3), (fm.FMT_E5M2, fm.FMT_E3M2), (fm.FMT_E4M3, fm.FMT_E2M3),
+             (fm.FMT_E2M3, fm.FMT_E2M1), (fm.FMT_E2M1, fm.FMT_E2M1), (fm.FMT_MXINT8, fm.FMT_MXINT8),
+             (fm.FMT_E3M2, fm.FMT_E5M2)]
+    jobs = []
+    for index, (fmt_a, fmt_b) in enumerate(pairs):
+        k = (70, 96, 33, 129, 64, 45, 250)[index]
+        m = rows + 1 + index % 3
+        n = cols + 1 + index % 4
+        jobs.append(sparse_gemm(engine.spm, alloc, rng, fmt_a, fmt_b, m, n, k))
+        # Dense descriptors between sparse ones change the mode between tiles
+        if index % 3 == 1:
+            jobs.append(dense_gemm(engine.spm, alloc, rng, fmt_a, fmt_b, m, n, k))
+    await run_streams(dut, engine, jobs, "sparse gemm")
+
+
+@cocotb.test()
+async def sparse_conv_streams(dut):
+    """Sparse CONVs whose compressed taps straddle words, with C tails."""
+    engine = await start(dut, SEED + 1)
+    rng = np.random.default_rng(SEED + 1)
+    alloc = Allocator()
+    cases = [
+        ConvCase(fm.FMT_E4M3, fm.FMT_E2M3, c_in=45, in_h=5, in_w=6, c_out=11, kernel_h=3, kernel_w=3,
+                 stride=1, pad=1),
+        ConvCase(fm.FMT_E2M1, fm.FMT_E2M1, c_in=70, in_h=6, in_w=5, c_out=9, kernel_h=2, kernel_w=3,
+                 stride=2, pad=1),
+        ConvCase(fm.FMT_MXINT8, fm.FMT_MXINT8, c_in=20, in_h=4, in_w=4, c_out=8, kernel_h=3, kernel_w=3,
+                 stride=1, pad=1),
+    ]
+    jobs = [sparse_conv(engine.spm, alloc, rng, case) for case in cases]
+    await run_streams(dut, engine, jobs, "sparse conv")
+
+
+# Busy fractions of the sparse peak that the specification's targets name
+SPARSE_TARGETS = {fm.FMT_E4M3: 0.90, fm.FMT_MXINT8: 0.95}
+
+
+async def measure_sparse(dut, engine, fmt, k, banks, label):
+    """Run one long sparse GEMM of 2 by 2 tiles alone and log its rate."""
+    rows, cols = engine.rows, engine.cols
+    await engine.wait_idle(1000)
+    engine.spm.stall = 0.0
+    engine.spm.read_jitter = engine.spm.write_jitter = 0
+    engine.spm.banks = banks
+    rng = np.random.default_rng(SEED + k)
+    descriptor, tiles = sparse_gemm(engine.spm, Allocator(), rng, fmt, fmt, 2 * rows, 2 * cols, k, slack=0)
+    engine.steps = 0
+    engine.first_step = None
+    start = engine.cycle
+    index = len(engine.done)
+    await engine.issue(index, descriptor)
+    await engine.wait_done(index + 1, 400000)
+    total = engine.done[index][2] - start
+    span = engine.last_step - engine.first_step + 1
+    steps_ideal = sum(len(tile) for tile in tiles)
+    busy = engine.steps / span
+    dense_macs = 4 * rows * cols * k / total
+    dut._log.info("SPARSE RATE %s: K=%d, %d K-steps (ideal %d) in %d cycles from first to last step, busy %.3f, "
+                  "%.0f dense MACs per cycle from issue to done", label, k, engine.steps, steps_ideal, span, busy,
+                  dense_macs)
+    assert engine.steps == steps_ideal, "K-step count differs from the tile walk"
+    return busy
+
+
+@cocotb.test()
+async def sparse_rate(dut):
+    """Long sparse GEMMs at the natural A pitch, with ideal ports and with
+    the operand bank model."""
+    engine = await start(dut, SEED + 2)
+    results = []
+    for fmt, k, name in ((fm.FMT_E4M3, 1024, "E4M3"), (fm.FMT_MXINT8, 512, "MXINT8")):
+        for banks in (False, True):
+            label = f"{name} {'banks' if banks else 'ideal'}"
+            results.append((fmt, label, await measure_sparse(dut, engine, fmt, k, banks, label)))
+    for fmt, label, busy in results:
+        assert busy >= SPARSE_TARGETS[fmt], f"{label}: busy {busy:.3f} of the sparse peak"
