@@ -449,7 +449,22 @@ after every row of the tile before it has been read by the drain. The drain
 reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
 last row is final. With ``acc=load`` the reload port writes the partial sums
 of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time. A tile therefore keeps the
+so the reload does not add to the drain time.
+
+The reload and the drain each have two scratchpad ports in the engine
+class. Each sends a tile's rows in row order, one row per cycle, to the
+first of its two ports that can take a request, so a row that waits for
+its bank holds back only its own port and the rows behind it go out on
+the other. The rows can therefore complete in any order. The reload keeps
+eight rows in flight in numbered slots and writes them into the PEs in row
+order. The drain counts the commits of each port on its own, and a
+descriptor retires only when both ports have committed its writes. No two
+rows of one descriptor share a word, and a later descriptor that writes or
+reads the same bytes waits for the earlier one to retire (see
+`Retirement and footprints`_), so the order between the two ports does
+not change a result.
+
+A tile therefore keeps the
 array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
 That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
@@ -467,7 +482,7 @@ MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          100%         1,649
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,659
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -625,9 +640,10 @@ is not a multiple of the array's rows. Descriptors retire in
 issue order. After a descriptor retires with a store error, the engine
 reports no further descriptor until the abort.
 
-The drain counts its scratchpad writes and its stores with 12-bit sequence
-numbers and keeps, for each waiting descriptor, the numbers of its last
-writes. A descriptor can retire once the completed count has reached them,
+The drain counts the scratchpad writes of each of its two ports and its
+stores with 12-bit sequence numbers and keeps, for each waiting
+descriptor, the numbers of its last writes on each port and of its last
+store. A descriptor can retire once the completed count has reached them,
 which the drain decides from the sign of the difference. To keep that sign
 exact, the drain stops issuing writes of one kind once 1,024 of them have
 been issued after the last write of that kind of the oldest waiting
