@@ -521,11 +521,11 @@ Operands            Model          Busy cycles  MACs per       Untransposed
 A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         485            100%
+Both transposed     20% stalls     100%         486            100%
 Both transposed     Banks          100%         487            100%
 =================== ============== ============ ============== ============
 
-The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
+The untransposed GEMM gave 489, 486 and 488 MACs per cycle from issue to
 done in the three models. The testbench also runs every mode under 20%
 stalls on two streams of fixed seeds, 35 and 61. They are the two of 54
 streams searched on which a B reader that starts with only its words of
