@@ -4,3 +4,4 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/common/dv_pkg.sv"  // The package serves every unit, so one build uses a subset of its constants
 lint_off -rule UNUSEDPARAM -file "*rtl/vq/dv_smx_pkg.sv"  // The softmax modules share the package, and each top uses a subset of its constants
 lint_off -rule UNUSEDPARAM -file "*rtl/vq/dv_vq_pkg.sv"  // Each VQ block uses part of the package, and the softmax blocks are linted as tops of their own
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pe/dv_pe.sv" -match "Bits of signal are not used: 'array_pe_ctl'*"  // The PE runs dense steps only and does not read the step's sparse flag yet

@@ -2,7 +2,7 @@
 
 module dv_array
   import dv_pkg::dv_axi_ax_t, dv_pkg::dv_axi_w_t, dv_pkg::dv_axi_b_t, dv_pkg::dv_eng_cmd_t, dv_pkg::dv_eng_done_t,
-      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t,
+      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t,
       dv_pkg::SPM_WADDR_W, dv_pkg::SPM_WORD_W;
   import dv_array_pkg::*;
 #(
@@ -141,10 +141,13 @@ module dv_array
   dv_step_ctl_t                                             issue_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        issue_a;
   dv_lane_step_t  [        COLS-1:0]                        issue_b;
+  dv_a_ext_t      [        ROWS-1:0]                        issue_a_ext;
+  logic           [        COLS-1:0][           31:0]       issue_b_index;
   logic                                                     issue_idle;
 
   dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        skew_a;
+  dv_a_ext_t      [        ROWS-1:0]                        skew_a_ext;
 
   logic           [        ROWS-1:0]                        reload_grid_valid;
   logic           [        COLS-1:0][           31:0]       reload_grid_data;
@@ -418,6 +421,11 @@ module dv_array
       .issue_idle              (issue_idle)
   );
 
+  // Sparse A extension and B indices. The block issue does not build sparse
+  // steps yet, so both stay 0, as in a dense step.
+  assign issue_a_ext = '0;
+  assign issue_b_index = '0;
+
   // Count K-steps entering row 0
   assign array_regs_step = skew_ctl[0].valid;
 
@@ -425,12 +433,14 @@ module dv_array
   dv_array_skew #(
       .ROWS(ROWS)
   ) u_skew (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_skew_ctl(issue_ctl),
-      .issue_skew_a  (issue_a),
-      .skew_row_ctl  (skew_ctl),
-      .skew_row_a    (skew_a)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_skew_ctl  (issue_ctl),
+      .issue_skew_a    (issue_a),
+      .issue_skew_a_ext(issue_a_ext),
+      .skew_row_ctl    (skew_ctl),
+      .skew_row_a      (skew_a),
+      .skew_row_a_ext  (skew_a_ext)
   );
 
   // PE grid
@@ -439,16 +449,18 @@ module dv_array
       .COLS    (COLS),
       .TRAINING(TRAINING)
   ) u_grid (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .skew_grid_ctl    (skew_ctl),
-      .skew_grid_a      (skew_a),
-      .issue_grid_b     (issue_b),
-      .reload_grid_valid(reload_grid_valid),
-      .reload_grid_data (reload_grid_data),
-      .grid_drain_done  (grid_drain_done),
-      .grid_drain_phase0(grid_drain_phase0),
-      .grid_drain_phase1(grid_drain_phase1)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .skew_grid_ctl     (skew_ctl),
+      .skew_grid_a       (skew_a),
+      .issue_grid_b      (issue_b),
+      .skew_grid_a_ext   (skew_a_ext),
+      .issue_grid_b_index(issue_b_index),
+      .reload_grid_valid (reload_grid_valid),
+      .reload_grid_data  (reload_grid_data),
+      .grid_drain_done   (grid_drain_done),
+      .grid_drain_phase0 (grid_drain_phase0),
+      .grid_drain_phase1 (grid_drain_phase1)
   );
 
   // Partial-sum reload

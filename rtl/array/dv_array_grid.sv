@@ -1,7 +1,7 @@
 // Array PE grid
 
 module dv_array_grid
-  import dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t;
+  import dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t;
 #(
     parameter int unsigned ROWS     = dv_pkg::ROWS,
     parameter int unsigned COLS     = dv_pkg::COLS,
@@ -12,6 +12,12 @@ module dv_array_grid
     input  dv_step_ctl_t  [ROWS-1:0]                 skew_grid_ctl,
     input  dv_lane_step_t [ROWS-1:0]                 skew_grid_a,
     input  dv_lane_step_t [COLS-1:0]                 issue_grid_b,
+    // The PEs take the sparse A extension and the B indices once they have
+    // ports for them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dv_a_ext_t     [ROWS-1:0]                 skew_grid_a_ext,
+    input  logic          [COLS-1:0][    31:0]       issue_grid_b_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [ROWS-1:0]                 reload_grid_valid,
     input  logic          [COLS-1:0][    31:0]       reload_grid_data,
     output logic          [ROWS-1:0]                 grid_drain_done,

@@ -52,6 +52,7 @@ module dv_pe_tb
     step.block_last = step_block_last;
     step.tile_first = step_tile_first;
     step.tile_last = step_tile_last;
+    step.sparse = 1'b0;
     a_step.elems = a_elems;
     a_step.scale = a_scale;
     b_step.elems = b_elems;
