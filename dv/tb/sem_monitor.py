@@ -9,13 +9,17 @@ from model import encode as enc
 from model.npu import Context, _handler
 
 from .clocking import idle, next_active, resolvable
+from .spm_ports import PORTS
 
 WORD_BYTES = 32
 WORD_ADDR_W = 15
 RECORD_ID = 32
 
-# Scratchpad ports of each queue's engine, as numbered in dv_pkg
-PORT_QUEUES = [enc.QUEUE_ARRAY] * 26 + [enc.QUEUE_VQ] * 6 + [enc.QUEUE_DMA] * 4
+# Scratchpad ports of each queue's engine, as numbered in dv_pkg: the array's
+# ports come first, then the VQ engine's, then the DMA's
+PORT_QUEUES = ([enc.QUEUE_ARRAY] * PORTS["SPM_PORT_VQ_RD0"]
+               + [enc.QUEUE_VQ] * (PORTS["SPM_PORT_DMA_RD0"] - PORTS["SPM_PORT_VQ_RD0"])
+               + [enc.QUEUE_DMA] * (PORTS["SPM_PORTS"] - PORTS["SPM_PORT_DMA_RD0"]))
 QUEUE_NAMES = {enc.QUEUE_DMA: "DMA", enc.QUEUE_ARRAY: "array", enc.QUEUE_VQ: "VQ"}
 OP_QUEUES = {
     enc.OP_DMA_LD: enc.QUEUE_DMA,

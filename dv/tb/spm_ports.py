@@ -1,7 +1,9 @@
 """Scratchpad port model"""
 
+import re
 from collections import deque
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -26,6 +28,19 @@ QUEUE_DEPTH = 2
 WDONE_MAX = 3
 BANK_BITS = 5
 BANK_MASK = (1 << BANK_BITS) - 1
+
+PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "common" / "dv_pkg.sv"
+
+
+def package_ports():
+    """Scratchpad port numbers by their dv_pkg names (SPM_PORT_A0 ... SPM_PORTS)."""
+    text = PACKAGE.read_text()
+    found = re.findall(r"localparam\s+int\s+unsigned\s+(SPM_PORT\w*)\s*=\s*(\d+)\s*;", text)
+    assert found, f"no scratchpad port numbers in {PACKAGE}"
+    return {name: int(value) for name, value in found}
+
+
+PORTS = package_ports()
 
 
 def lanes_value(signal, enables, lane_bits, label):

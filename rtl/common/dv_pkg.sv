@@ -40,16 +40,21 @@ package dv_pkg;
   localparam int unsigned SPM_WORD_BYTES = SPM_WORD_W / 8;
   localparam int unsigned SPM_WADDR_W = SPM_ADDR_W - 5;
 
-  // Scratchpad port numbering
+  // Scratchpad port numbering. Operand ports come first, then engine
+  // ports, then DMA ports, because the bank arbiter takes each class as one
+  // range of port numbers.
   localparam int unsigned SPM_PORT_A0 = 0;
-  localparam int unsigned SPM_PORT_B0 = 16;
-  localparam int unsigned SPM_PORT_RELOAD = 24;
-  localparam int unsigned SPM_PORT_DRAIN = 25;
-  localparam int unsigned SPM_PORT_VQ_RD0 = 26;
-  localparam int unsigned SPM_PORT_VQ_WR0 = 30;
-  localparam int unsigned SPM_PORT_DMA_RD0 = 32;
-  localparam int unsigned SPM_PORT_DMA_WR0 = 34;
-  localparam int unsigned SPM_PORTS = 36;
+  localparam int unsigned SPM_PORT_A_SECOND0 = 16;
+  localparam int unsigned SPM_PORT_B0 = 32;
+  localparam int unsigned SPM_PORT_RELOAD = 40;
+  localparam int unsigned SPM_PORT_RELOAD_SECOND = 41;
+  localparam int unsigned SPM_PORT_DRAIN = 42;
+  localparam int unsigned SPM_PORT_DRAIN_SECOND = 43;
+  localparam int unsigned SPM_PORT_VQ_RD0 = 44;
+  localparam int unsigned SPM_PORT_VQ_WR0 = 48;
+  localparam int unsigned SPM_PORT_DMA_RD0 = 50;
+  localparam int unsigned SPM_PORT_DMA_WR0 = 52;
+  localparam int unsigned SPM_PORTS = 54;
 
   // Scratchpad arbitration classes
   typedef enum logic [1:0] {

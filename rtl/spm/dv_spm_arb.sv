@@ -1,8 +1,8 @@
 // Scratchpad bank arbiter
 
 module dv_spm_arb #(
-    parameter int unsigned OPERAND_PORTS = 24,
-    parameter int unsigned ENGINE_PORTS = 8,
+    parameter int unsigned OPERAND_PORTS = 40,
+    parameter int unsigned ENGINE_PORTS = 10,
     parameter int unsigned DMA_PORTS = 4,
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
     localparam int unsigned LOWER_PORTS = ENGINE_PORTS + DMA_PORTS

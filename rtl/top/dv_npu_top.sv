@@ -10,9 +10,12 @@ module dv_npu_top
   import dv_pkg::REG_DATA_W;
   import dv_pkg::SPM_PORTS;
   import dv_pkg::SPM_PORT_A0;
+  import dv_pkg::SPM_PORT_A_SECOND0;
   import dv_pkg::SPM_PORT_B0;
   import dv_pkg::SPM_PORT_RELOAD;
+  import dv_pkg::SPM_PORT_RELOAD_SECOND;
   import dv_pkg::SPM_PORT_DRAIN;
+  import dv_pkg::SPM_PORT_DRAIN_SECOND;
   import dv_pkg::SPM_PORT_VQ_RD0;
   import dv_pkg::SPM_PORT_VQ_WR0;
   import dv_pkg::SPM_PORT_DMA_RD0;
@@ -248,6 +251,33 @@ module dv_npu_top
   logic [DMA_PORTS-1:0] dma_spm_rd_req_valid;
   logic [DMA_PORTS-1:0] spm_dma_rd_req_ready;
   dv_spm_rsp_t [DMA_PORTS-1:0] spm_dma_rd_rsp;
+
+  // Second A, reload and drain ports of the array. The array does not have
+  // them yet, so they are tied off here and their responses left unused.
+  // Replace this block with the array's connections once it drives them.
+  logic [ROWS-1:0] array_spm_a_second_valid;
+  dv_spm_req_t array_spm_a_second_req[ROWS];
+  logic array_spm_reload_second_valid;
+  dv_spm_req_t array_spm_reload_second_req;
+  logic array_spm_drain_second_valid;
+  dv_spm_req_t array_spm_drain_second_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ROWS-1:0] spm_array_a_second_ready;
+  dv_spm_rsp_t spm_array_a_second_rsp[ROWS];
+  logic spm_array_reload_second_ready;
+  dv_spm_rsp_t spm_array_reload_second_rsp;
+  logic spm_array_drain_second_ready;
+  dv_spm_rsp_t spm_array_drain_second_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign array_spm_a_second_valid = '0;
+  assign array_spm_reload_second_valid = 1'b0;
+  assign array_spm_reload_second_req = '0;
+  assign array_spm_drain_second_valid = 1'b0;
+  assign array_spm_drain_second_req = '0;
+  for (genvar r = 0; r < ROWS; r++) begin : g_a_second_tie
+    assign array_spm_a_second_req[r] = '0;
+  end
 
   // Reset synchronizer
   dv_rst_sync u_rst_sync (
@@ -560,7 +590,9 @@ module dv_npu_top
     end
     for (int r = 0; r < ROWS; r++) begin
       port_spm_valid[SPM_PORT_A0+r] = array_spm_a_valid[r];
-      port_spm_req[SPM_PORT_A0+r]   = array_spm_a_req[r];
+      port_spm_req[SPM_PORT_A0+r] = array_spm_a_req[r];
+      port_spm_valid[SPM_PORT_A_SECOND0+r] = array_spm_a_second_valid[r];
+      port_spm_req[SPM_PORT_A_SECOND0+r] = array_spm_a_second_req[r];
     end
     for (int c = 0; c < COLS; c++) begin
       port_spm_valid[SPM_PORT_B0+c] = array_spm_b_valid[c];
@@ -570,6 +602,10 @@ module dv_npu_top
     port_spm_req[SPM_PORT_RELOAD] = array_spm_reload_req;
     port_spm_valid[SPM_PORT_DRAIN] = array_spm_drain_valid;
     port_spm_req[SPM_PORT_DRAIN] = array_spm_drain_req;
+    port_spm_valid[SPM_PORT_RELOAD_SECOND] = array_spm_reload_second_valid;
+    port_spm_req[SPM_PORT_RELOAD_SECOND] = array_spm_reload_second_req;
+    port_spm_valid[SPM_PORT_DRAIN_SECOND] = array_spm_drain_second_valid;
+    port_spm_req[SPM_PORT_DRAIN_SECOND] = array_spm_drain_second_req;
     for (int v = 0; v < VQ_RD_PORTS; v++) begin
       port_spm_valid[SPM_PORT_VQ_RD0+v] = vq_spm_rd_valid[v];
       port_spm_req[SPM_PORT_VQ_RD0+v]   = vq_spm_rd_req[v];
@@ -589,7 +625,9 @@ module dv_npu_top
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       spm_array_a_ready[r] = spm_port_ready[SPM_PORT_A0+r];
-      spm_array_a_rsp[r]   = spm_port_rsp[SPM_PORT_A0+r];
+      spm_array_a_rsp[r] = spm_port_rsp[SPM_PORT_A0+r];
+      spm_array_a_second_ready[r] = spm_port_ready[SPM_PORT_A_SECOND0+r];
+      spm_array_a_second_rsp[r] = spm_port_rsp[SPM_PORT_A_SECOND0+r];
     end
     for (int c = 0; c < COLS; c++) begin
       spm_array_b_ready[c] = spm_port_ready[SPM_PORT_B0+c];
@@ -599,6 +637,10 @@ module dv_npu_top
     spm_array_reload_rsp = spm_port_rsp[SPM_PORT_RELOAD];
     spm_array_drain_ready = spm_port_ready[SPM_PORT_DRAIN];
     spm_array_drain_rsp = spm_port_rsp[SPM_PORT_DRAIN];
+    spm_array_reload_second_ready = spm_port_ready[SPM_PORT_RELOAD_SECOND];
+    spm_array_reload_second_rsp = spm_port_rsp[SPM_PORT_RELOAD_SECOND];
+    spm_array_drain_second_ready = spm_port_ready[SPM_PORT_DRAIN_SECOND];
+    spm_array_drain_second_rsp = spm_port_rsp[SPM_PORT_DRAIN_SECOND];
     for (int v = 0; v < VQ_RD_PORTS; v++) begin
       spm_vq_rd_ready[v] = spm_port_ready[SPM_PORT_VQ_RD0+v];
       spm_vq_rd_rsp[v]   = spm_port_rsp[SPM_PORT_VQ_RD0+v];

@@ -1,8 +1,8 @@
 // Bank arbiter checker
 
 module dv_spm_arb_checker #(
-    parameter int unsigned OPERAND_PORTS = 24,
-    parameter int unsigned ENGINE_PORTS = 8,
+    parameter int unsigned OPERAND_PORTS = 40,
+    parameter int unsigned ENGINE_PORTS = 10,
     parameter int unsigned DMA_PORTS = 4,
     parameter int unsigned AGE_LIMIT = 16,
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
@@ -24,9 +24,10 @@ module dv_spm_arb_checker #(
   localparam int unsigned LOWER_BOUND = AGE_LIMIT + (SLOT - 1) + SLOT * (2 * (LOWER_PORTS - 1) + 1);
   localparam int unsigned WAIT_W = $clog2(OPERAND_BOUND + LOWER_BOUND + 2);
 
-  localparam logic [PORTS-1:0] OPERAND_MASK = PORTS'((1 << OPERAND_PORTS) - 1);
-  localparam logic [PORTS-1:0] ENGINE_MASK = PORTS'(((1 << ENGINE_PORTS) - 1) << OPERAND_PORTS);
-  localparam logic [PORTS-1:0] DMA_MASK = ~(OPERAND_MASK | ENGINE_MASK);
+  // Build the class masks at the port width, which can exceed 32 bits
+  localparam logic [PORTS-1:0] OPERAND_MASK = ~({PORTS{1'b1}} << OPERAND_PORTS);
+  localparam logic [PORTS-1:0] DMA_MASK = {PORTS{1'b1}} << (OPERAND_PORTS + ENGINE_PORTS);
+  localparam logic [PORTS-1:0] ENGINE_MASK = ~(OPERAND_MASK | DMA_MASK);
 
   logic [WAIT_W-1:0] wait_q[PORTS];
   logic overtake;

@@ -1,8 +1,8 @@
 // Scratchpad bank arbiter cover points
 
 module dv_spm_cover #(
-    parameter  int unsigned OPERAND_PORTS = 24,
-    parameter  int unsigned ENGINE_PORTS  = 8,
+    parameter  int unsigned OPERAND_PORTS = 40,
+    parameter  int unsigned ENGINE_PORTS  = 10,
     parameter  int unsigned DMA_PORTS     = 4,
     localparam int unsigned PORTS         = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS
 ) (
@@ -13,9 +13,10 @@ module dv_spm_cover #(
     input logic [PORTS-1:0] partial
 );
 
-  localparam logic [PORTS-1:0] OPERAND_MASK = PORTS'((1 << OPERAND_PORTS) - 1);
-  localparam logic [PORTS-1:0] ENGINE_MASK = PORTS'(((1 << ENGINE_PORTS) - 1) << OPERAND_PORTS);
-  localparam logic [PORTS-1:0] DMA_MASK = ~(OPERAND_MASK | ENGINE_MASK);
+  // Build the class masks at the port width, which can exceed 32 bits
+  localparam logic [PORTS-1:0] OPERAND_MASK = ~({PORTS{1'b1}} << OPERAND_PORTS);
+  localparam logic [PORTS-1:0] DMA_MASK = {PORTS{1'b1}} << (OPERAND_PORTS + ENGINE_PORTS);
+  localparam logic [PORTS-1:0] ENGINE_MASK = ~(OPERAND_MASK | DMA_MASK);
 
   logic [1:0] aged;
   logic [2:0] rmw;

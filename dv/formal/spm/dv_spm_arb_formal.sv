@@ -21,9 +21,10 @@ module dv_spm_arb_formal #(
   localparam int unsigned WAIT_W = $clog2(OPERAND_BOUND + LOWER_BOUND + 2);
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
-  localparam logic [PORTS-1:0] OPERAND_MASK = PORTS'((1 << OPERAND_PORTS) - 1);
-  localparam logic [PORTS-1:0] ENGINE_MASK = PORTS'(((1 << ENGINE_PORTS) - 1) << OPERAND_PORTS);
-  localparam logic [PORTS-1:0] DMA_MASK = ~(OPERAND_MASK | ENGINE_MASK);
+  // Build the class masks at the port width, which can exceed 32 bits
+  localparam logic [PORTS-1:0] OPERAND_MASK = ~({PORTS{1'b1}} << OPERAND_PORTS);
+  localparam logic [PORTS-1:0] DMA_MASK = {PORTS{1'b1}} << (OPERAND_PORTS + ENGINE_PORTS);
+  localparam logic [PORTS-1:0] ENGINE_MASK = ~(OPERAND_MASK | DMA_MASK);
 
   // The harness makes the arbiter's asynchronous reset from a flop
   /* verilator lint_off SYNCASYNCNET */

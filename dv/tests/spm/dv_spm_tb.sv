@@ -31,8 +31,8 @@ module dv_spm_tb;
   localparam longint PARTIAL_LATENCY = 5;
   localparam longint GRANT_TO_RETURN = 5;
   localparam int AGE_LIMIT = 16;
-  localparam int OPERAND_BOUND = 143;
-  localparam int LOWER_BOUND = 87;
+  localparam int OPERAND_BOUND = 239;
+  localparam int LOWER_BOUND = 99;
 
   localparam int CLASS_OPERAND = 0;
   localparam int CLASS_ENGINE = 1;

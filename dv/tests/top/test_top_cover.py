@@ -12,6 +12,7 @@ from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
 from tb.clocking import idle, next_active
 from tb.env import STATUS_HALTED, Env, TestFailure, dma_load, dma_store, wait
+from tb.spm_ports import PORTS
 from test_top import check_abort_reported, record_addr, restart, unmapped_offsets
 from test_top_ext import garbage, legal_gemm
 
@@ -352,7 +353,7 @@ async def abort_result_rows(dut):
 class WindowMonitor:
     """Most entries held at once in each DMA write window of the scratchpad."""
 
-    def __init__(self, dut, ports=(34, 35)):
+    def __init__(self, dut, ports=(PORTS["SPM_PORT_DMA_WR0"], PORTS["SPM_PORT_DMA_WR0"] + 1)):
         self.windows = {port: dut.u_spm.g_port[port].g_window.u_window for port in ports}
         self.most = {port: 0 for port in ports}
         self.task = cocotb.start_soon(self.watch(dut.clk))

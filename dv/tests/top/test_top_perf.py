@@ -10,10 +10,11 @@ from model import encode as enc
 from tb.axi_memory import MemoryConfig
 from tb.operands import check_bound, make_operand, result_values
 from tb.env import Env, TestFailure, dma_load, dma_store, random_bytes, wait
+from tb.spm_ports import PORTS
 from test_top import RING_BASE, SOURCE, DEST, Allocator, record_addr
 
 DMA_READ_IDS = 32
-SPM_PORT_DMA_WR0 = 34
+SPM_PORT_DMA_WR0 = PORTS["SPM_PORT_DMA_WR0"]
 FMT_E4M3 = 2
 
 
