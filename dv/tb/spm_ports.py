@@ -78,8 +78,11 @@ def known_int(signal):
         return None
 
 
-def bank_of(addr):
-    return (addr ^ (addr >> BANK_BITS)) & BANK_MASK
+def bank_of(addr, bank_bits=BANK_BITS):
+    """Bank of a word address by the scratchpad's address map."""
+    mask = (1 << bank_bits) - 1
+    high = (addr >> bank_bits) & mask
+    return (addr & mask) ^ high ^ ((high & 1) << (bank_bits - 1))
 
 
 class Port:

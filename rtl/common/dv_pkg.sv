@@ -78,6 +78,18 @@ package dv_pkg;
     logic [1:0]            wdone;
   } dv_spm_rsp_t;
 
+  // Bank of a word address at bank_width bank bits. The second XOR term
+  // moves every other 1 KiB row to the other half of the banks, so that
+  // lanes reading rows 1 KiB apart at one offset meet in both halves.
+  function automatic logic [SPM_WADDR_W-1:0] spm_bank_of(logic [SPM_WADDR_W-1:0] addr,
+                                                         int unsigned bank_width);
+    logic [SPM_WADDR_W-1:0] low_mask;
+    logic [SPM_WADDR_W-1:0] high;
+    low_mask = (SPM_WADDR_W'(1) << bank_width) - 1'b1;
+    high = (addr >> bank_width) & low_mask;
+    return (addr & low_mask) ^ high ^ (SPM_WADDR_W'(high[0]) << (bank_width - 1));
+  endfunction
+
   // Element and result formats
   typedef enum logic [3:0] {
     FMT_MXINT8 = 4'd0,

@@ -2,6 +2,7 @@
 
 module dv_spm_port
   import dv_pkg::dv_spm_req_t;
+  import dv_pkg::spm_bank_of;
 #(
     parameter int unsigned BANKS = 32,
     parameter bit AGING = 1'b0,
@@ -38,7 +39,6 @@ module dv_spm_port
   logic                      queue_push;
   logic                      queue_pop;
   logic        [ BANK_W-1:0] queue_push_bank;
-  logic        [ BANK_W-1:0] queue_push_high;
 
   // Accept only out of reset and with room, both from flops
   assign spm_port_ready = queue_open_q && (queue_count_q != COUNT_W'(SLOTS));
@@ -46,8 +46,7 @@ module dv_spm_port
   assign queue_pop = bank_port_grant;
 
   // Decode the bank before the request is stored
-  assign queue_push_high = port_spm_req.addr[2*BANK_W-1:BANK_W];
-  assign queue_push_bank = port_spm_req.addr[BANK_W-1:0] ^ queue_push_high;
+  assign queue_push_bank = BANK_W'(spm_bank_of(port_spm_req.addr, BANK_W));
 
   // Store requests
   always_ff @(posedge clk) begin

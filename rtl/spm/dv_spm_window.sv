@@ -2,6 +2,7 @@
 
 module dv_spm_window
   import dv_pkg::dv_spm_req_t;
+  import dv_pkg::spm_bank_of;
 #(
     parameter int unsigned BANKS = 32,
     parameter int unsigned SLOTS = 8,
@@ -97,7 +98,7 @@ module dv_spm_window
   // that waits at a push is older than the new request, so the slots that
   // block it are known then and kept in flops, which keeps the tag
   // arithmetic off the path through the bank arbiters.
-  assign push_bank = port_spm_req.addr[BANK_W-1:0] ^ port_spm_req.addr[2*BANK_W-1:BANK_W];
+  assign push_bank = BANK_W'(spm_bank_of(port_spm_req.addr, BANK_W));
 
   always_comb begin
     for (int t = 0; t < SLOTS; t++) begin

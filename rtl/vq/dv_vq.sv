@@ -253,7 +253,7 @@ module dv_vq
   // Bank of a word address, by the scratchpad's address map, from its low 2 * BANK_W bits.
   // A SPM_BANKS that differs from the scratchpad's costs cycles but never changes a result.
   function automatic logic [BANK_W-1:0] bank_of(logic [2*BANK_W-1:0] low);
-    return low[BANK_W-1:0] ^ low[2*BANK_W-1:BANK_W];
+    return BANK_W'(spm_bank_of(SPM_WADDR_W'(low), BANK_W));
   endfunction
 
   // Remember the banks of the last two words each port handed over, which the scratchpad's

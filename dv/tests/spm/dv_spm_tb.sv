@@ -148,8 +148,10 @@ module dv_spm_tb;
 
   // Word address of a row in a bank, from the address map
   function automatic int word_in_bank(int bank, int row);
+    int high;
     int low;
-    low = (row % BANKS) ^ bank;
+    high = row % BANKS;
+    low  = bank ^ high ^ ((high % 2) * (BANKS / 2));
     return row * BANKS + low;
   endfunction
 
