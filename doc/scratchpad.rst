@@ -4,7 +4,7 @@ Scratchpad
 The scratchpad (``dv_spm``) holds ``BANKS`` banks of ``BANK_WORDS`` words of
 256 bits, 1 MiB in all when shipped. Each bank is built from single-port
 256x256 SRAM macros behind the ``dv_ram_sp`` wrapper, four of them when
-shipped. Every engine reaches the scratchpad through its own ports, 36 in
+shipped. Every engine reaches the scratchpad through its own ports, 54 in
 all. A port carries one word request per cycle to a crossbar, and each bank
 arbitrates among the ports aimed at it. Read data comes back on the same
 port in request order, and every write is reported once it has been
@@ -39,20 +39,61 @@ Address map
 A request carries a word address ``w`` (the byte address shifted right by
 5). The bank and the row within it are
 
-* bank = ``w[4:0] XOR w[9:5]``
+* bank = ``w[4:0] XOR w[9:5] XOR (w[5] << 4)``
 * row = ``w[14:5]``
 
-The XOR spreads tensors whose row pitch is a multiple of 1 KiB over all
-banks, and it permutes the banks within every 1 KiB, so a sequential
-stream still visits every bank once per 32 words. In a bank, row bits
-``[9:8]`` select the macro and bits ``[7:0]`` the word in it.
+For a fixed ``w[9:5]`` the bank is ``w[4:0]`` XOR a constant, so the map is
+a permutation of the banks within every 1 KiB, and a sequential stream
+visits every bank once per 32 words. The term ``w[9:5] XOR (w[5] << 4)`` is
+itself a permutation of the 32 values of ``w[9:5]``, so rows at a pitch
+that is a multiple of 1 KiB still fall in different banks, and 32 rows at
+an odd multiple of 1 KiB use all 32 banks. The last term
+moves every other 1 KiB row to the other half of the banks. Lanes that read
+16 consecutive rows at a 1 KiB pitch at one offset therefore use 8 banks of
+each half when the first row has ``w[5]`` = 0, and 7 and 9 otherwise,
+instead of the 16 banks of one half. In a bank, row bits ``[9:8]`` select
+the macro and bits ``[7:0]`` the word in it.
 
 With reduced sizes, let ``B`` be log2(``BANKS``) and ``R`` be
-log2(``BANK_WORDS``). Then bank = ``w[B-1:0] XOR w[2B-1:B]`` and row =
-``w[B+R-1:B]``. Both parameters must be powers of two, with ``BANKS`` at
-least 2, ``BANK_WORDS`` at least 256, ``R`` at least ``B`` and ``B+R`` at
-most 15. The top refuses other sizes when it is elaborated. Address bits at and above ``B+R`` are ignored, so such addresses
+log2(``BANK_WORDS``). Then bank = ``w[B-1:0] XOR w[2B-1:B] XOR (w[B] <<
+(B-1))`` and row = ``w[B+R-1:B]``. Both parameters must be powers of two,
+with ``BANKS`` at least 2, ``BANK_WORDS`` at least 256, ``R`` at least ``B``
+and ``B+R`` at most 15. The top refuses other sizes when it is elaborated.
+With two banks the last term cancels the middle one, so the bank is
+``w[0]``. Address bits at and above ``B+R`` are ignored, so such addresses
 alias into the scratchpad.
+
+Row pitches
+~~~~~~~~~~~
+
+Lanes that step together read rows at one pitch and the same offset, so the
+pitch decides how many of them meet in one bank. The table gives, for 16
+and for 8 rows that follow each other at a pitch, the largest number that
+share a bank over every start address, at the shipped size. It lists every
+pitch from 32 B to 32 KiB that puts at least 8 of 16 or at least 6 of 8
+rows in one bank. When ``m`` lanes share a bank and each of them needs one
+word every ``c`` cycles, they run at no more than ``c / m`` of their rate.
+
+====== ===== ==================================================
+Of 16  Of 8  Pitch in bytes
+====== ===== ==================================================
+16     8     1,984, 2,112, 15,328, 15,392, 17,376, 17,440,
+             30,656, 30,784, 32,768
+11     8     13,216, 13,408, 19,360, 19,552
+8      8     3,968, 4,224, 28,544, 28,800
+8      5     992, 1,056, 31,712, 31,776
+8      4     6,080, 6,208, 10,176, 10,304, 14,272, 14,400,
+             16,384, 18,368, 18,496, 22,464, 22,592, 26,560,
+             26,688
+7      7     11,104, 11,424, 21,344, 21,664
+6      6     2,976, 3,168, 5,952, 6,336, 26,432, 26,816,
+             29,600, 29,792
+====== ===== ==================================================
+
+Powers of two from 64 B to 2 KiB put each of 16 rows in its own bank, 4 KiB
+puts 2 of 16 in one bank and 8 KiB puts 4. Of the 1,024 pitches that are
+multiples of 32 B up to 32 KiB, 392 put at most 2 of 16 rows in one bank,
+954 at most 4, and 9 put all 16 in one bank.
 
 Ports
 ~~~~~
@@ -61,13 +102,16 @@ Ports
 Ports       Requester      Class     Use
 =========== ============== ========= =========================================
 0 to 15     A lanes        Operand   A operand and scale reads, one per row
-16 to 23    B lanes        Operand   B operand and scale reads, one per column
-24          Array          Engine    Partial-sum reload
-25          Array          Engine    Drain writes
-26 to 29    VQ engine      Engine    Reads
-30, 31      VQ engine      Engine    Writes
-32, 33      DMA            DMA       Reads for stores
-34, 35      DMA            DMA       Writes for loads, through a reorder window
+16 to 31    A lanes        Operand   Second A reads, one per row
+32 to 39    B lanes        Operand   B operand and scale reads, one per column
+40          Array          Engine    Partial-sum reload
+41          Array          Engine    Second partial-sum reload
+42          Array          Engine    Drain writes
+43          Array          Engine    Second drain writes
+44 to 47    VQ engine      Engine    Reads
+48, 49      VQ engine      Engine    Writes
+50, 51      DMA            DMA       Reads for stores
+52, 53      DMA            DMA       Writes for loads, through a reorder window
 =========== ============== ========= =========================================
 
 The numbering is in ``dv_pkg`` (``SPM_PORT_*``). Any port can read and
@@ -76,8 +120,8 @@ write, and the class depends only on the port number.
 =================== ===== ===== ===============================================
 Signal              Dir   Width Description
 =================== ===== ===== ===============================================
-``port_spm_valid``  in    36    Request valid, one bit per port
-``spm_port_ready``  out   36    Request accepted when valid and ready are high
+``port_spm_valid``  in    54    Request valid, one bit per port
+``spm_port_ready``  out   54    Request accepted when valid and ready are high
 ``port_spm_req``    in          ``dv_spm_req_t`` per port: ``addr`` (15, word
                                 address), ``write``, ``mask`` (32, one bit per
                                 byte), ``data`` (256, byte 0 in bits [7:0])
@@ -110,10 +154,10 @@ issued and waits until ``wdone`` has covered all of them.
 =============================== ===================== ======================
 Request accepted in cycle n     Earliest response     Latest response
 =============================== ===================== ======================
-Read                            ``rvalid`` in n+6     n+180 (engine and DMA
-                                                      ports), n+292 (operand)
-Full write                      ``wdone`` in n+3      n+178, n+290
-Partial write                   ``wdone`` in n+5      n+179, n+291
+Read                            ``rvalid`` in n+6     n+204 (engine and DMA
+                                                      ports), n+484 (operand)
+Full write                      ``wdone`` in n+3      n+202, n+482
+Partial write                   ``wdone`` in n+5      n+203, n+483
 =============================== ===================== ======================
 
 The latest responses follow from the wait bounds below, for a request that
@@ -148,18 +192,18 @@ cycle it is at the head of its queue to its grant cycle:
 ============== =========== =====================================================
 Class          Bound       Reason
 ============== =========== =====================================================
-Operand        143 cycles  At most 23 other operand grants and one aged grant
+Operand        239 cycles  At most 39 other operand grants and one aged grant
                            before each, each holding the bank for up to 3
                            cycles, after up to 2 cycles of an earlier merge
-Engine, DMA    87 cycles   16 cycles to age, up to 2 cycles of a merge, then
-                           at most 11 other aged grants with one other grant
+Engine, DMA    99 cycles   16 cycles to age, up to 2 cycles of a merge, then
+                           at most 13 other aged grants with one other grant
                            before each and one before its own
 ============== =========== =====================================================
 
 DMA write window
 ~~~~~~~~~~~~~~~~
 
-Ports 34 and 35 (``SPM_PORT_DMA_WR0`` and the next) each hold up to eight
+Ports 52 and 53 (``SPM_PORT_DMA_WR0`` and the next) each hold up to eight
 waiting requests in a reorder window, and keep up to 32 requests in flight
 from acceptance until they are counted. ``ready`` is high while both an
 entry and a place in flight are free. An entry competes in its bank from
@@ -228,7 +272,7 @@ undefined.
 Verification
 ~~~~~~~~~~~~
 
-The testbench ``dv/tests/spm/dv_spm_tb.sv`` drives random traffic on all 36
+The testbench ``dv/tests/spm/dv_spm_tb.sv`` drives random traffic on all 54
 ports and checks every read against a model of the ordering rules above.
 It also runs reset under traffic, class priority, wait bounds, the address
 map and partial writes from several ports to one word. The bound checkers
@@ -240,9 +284,9 @@ test-spm_eight_banks test-spm_full``, was:
 ==================== ====== =========== ========= ========= ========= ======
 Test                 Banks  Bank words  Operand   Engine    DMA       Seed
 ==================== ====== =========== ========= ========= ========= ======
-``spm_reduced``      4      256         101       57        58        11
-``spm_eight_banks``  8      512         105       53        63        23
-``spm_full``         32     1024        103       60        52        37
+``spm_reduced``      4      256         165       66        63        11
+``spm_eight_banks``  8      512         169       63        66        23
+``spm_full``         32     1024        163       66        67        37
 ==================== ====== =========== ========= ========= ========= ======
 
 SymbiYosys proves the arbitration properties of one bank with PDR, so the
@@ -259,13 +303,15 @@ Task               Ports (operand,        Properties                    Result
                                           waits within 17 and 21 cycles
 ``medium``         6, 3, 2, age 8         The same, waits within 35     Proved
                                           and 37 cycles
-``shipped_safety`` 24, 8, 4, age 16       One grant, grants only to     Proved
+``shipped_safety`` 40, 10, 4, age 16      One grant, grants only to     Proved
                                           requesters, class priority
-``shipped_wait``   24, 8, 4, age 16       The same, waits within 143    Not
-                                          and 87 cycles                 finished
+``shipped_wait``   40, 10, 4, age 16      The same, waits within 239    Not run
+                                          and 99 cycles
 ================== ====================== ============================= ==========
 
 The shipped wait bounds are therefore proved at the two smaller sizes only.
+The ``shipped_wait`` task did not finish at the earlier size of 24, 8 and 4
+ports and was not run at the current size.
 At the shipped size they are asserted in simulation by the bound checker on
 every bank, and the testbench measures them as above.
 
@@ -282,8 +328,8 @@ this harness within 25 minutes.
 ========== ========================================== ====== ======== =========
 Task       Window                                     Depth  Result   Time
 ========== ========================================== ====== ======== =========
-``slots2`` 2 banks, 2 entries, 4 requests in flight   12     Passed   8 s
-``slots4`` 2 banks, 4 entries, 8 requests in flight   12     Passed   130 s
+``slots2`` 2 banks, 2 entries, 4 requests in flight   12     Passed   3 s
+``slots4`` 2 banks, 4 entries, 8 requests in flight   12     Passed   8 s
 ========== ========================================== ====== ======== =========
 
 The bound checker ``dv_spm_window_checker`` asserts the same rules on both
