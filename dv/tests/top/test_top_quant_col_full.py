@@ -26,12 +26,12 @@ SPM_DEST = 0x3400
 SPM_END = 0x7400
 
 # Element rows start on 512-byte boundaries, which with 4 banks all map to
-# bank 0, and the scale bytes 5 words further on map there too. Scale bytes
+# bank 0, and the scale bytes 7 words further on map there too. Scale bytes
 # and FP6 element rows are partial writes, so the writes of each column meet
 # in one bank and the tiles drain slower than they fill. The GEMM reads the
 # same banks meanwhile, which delays the tile fills as well.
 DEST_PITCH = 512
-SCALE_OFFSET = 0xA0
+SCALE_OFFSET = 0xE0
 GEMM_K = 512
 GEMM_N = 8
 
