@@ -252,32 +252,19 @@ module dv_npu_top
   logic [DMA_PORTS-1:0] spm_dma_rd_req_ready;
   dv_spm_rsp_t [DMA_PORTS-1:0] spm_dma_rd_rsp;
 
-  // Second A, reload and drain ports of the array. The array does not have
-  // them yet, so they are tied off here and their responses left unused.
-  // Replace this block with the array's connections once it drives them.
+  // Second A, reload and drain ports of the array
   logic [ROWS-1:0] array_spm_a_second_valid;
   dv_spm_req_t array_spm_a_second_req[ROWS];
   logic array_spm_reload_second_valid;
   dv_spm_req_t array_spm_reload_second_req;
   logic array_spm_drain_second_valid;
   dv_spm_req_t array_spm_drain_second_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ROWS-1:0] spm_array_a_second_ready;
   dv_spm_rsp_t spm_array_a_second_rsp[ROWS];
   logic spm_array_reload_second_ready;
   dv_spm_rsp_t spm_array_reload_second_rsp;
   logic spm_array_drain_second_ready;
   dv_spm_rsp_t spm_array_drain_second_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign array_spm_a_second_valid = '0;
-  assign array_spm_reload_second_valid = 1'b0;
-  assign array_spm_reload_second_req = '0;
-  assign array_spm_drain_second_valid = 1'b0;
-  assign array_spm_drain_second_req = '0;
-  for (genvar r = 0; r < ROWS; r++) begin : g_a_second_tie
-    assign array_spm_a_second_req[r] = '0;
-  end
 
   // Reset synchronizer
   dv_rst_sync u_rst_sync (
@@ -521,6 +508,10 @@ module dv_npu_top
       .spm_array_a_ready(spm_array_a_ready),
       .array_spm_a_req(array_spm_a_req),
       .spm_array_a_rsp(spm_array_a_rsp),
+      .array_spm_a_second_valid(array_spm_a_second_valid),
+      .spm_array_a_second_ready(spm_array_a_second_ready),
+      .array_spm_a_second_req(array_spm_a_second_req),
+      .spm_array_a_second_rsp(spm_array_a_second_rsp),
       .array_spm_b_valid(array_spm_b_valid),
       .spm_array_b_ready(spm_array_b_ready),
       .array_spm_b_req(array_spm_b_req),
@@ -529,10 +520,18 @@ module dv_npu_top
       .spm_array_reload_ready(spm_array_reload_ready),
       .array_spm_reload_req(array_spm_reload_req),
       .spm_array_reload_rsp(spm_array_reload_rsp),
+      .array_spm_reload_second_valid(array_spm_reload_second_valid),
+      .spm_array_reload_second_ready(spm_array_reload_second_ready),
+      .array_spm_reload_second_req(array_spm_reload_second_req),
+      .spm_array_reload_second_rsp(spm_array_reload_second_rsp),
       .array_spm_drain_valid(array_spm_drain_valid),
       .spm_array_drain_ready(spm_array_drain_ready),
       .array_spm_drain_req(array_spm_drain_req),
       .spm_array_drain_rsp(spm_array_drain_rsp),
+      .array_spm_drain_second_valid(array_spm_drain_second_valid),
+      .spm_array_drain_second_ready(spm_array_drain_second_ready),
+      .array_spm_drain_second_req(array_spm_drain_second_req),
+      .spm_array_drain_second_rsp(spm_array_drain_second_rsp),
       .array_mux_aw_valid(drain_mux_aw_valid),
       .mux_array_aw_ready(mux_drain_aw_ready),
       .array_mux_aw(drain_mux_aw),
