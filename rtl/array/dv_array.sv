@@ -144,15 +144,13 @@ module dv_array
   dv_step_ctl_t                                             issue_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        issue_a;
   dv_lane_step_t  [        COLS-1:0]                        issue_b;
-  // Sparse operands of every K-step, for the grid's sparse selection
-  /* verilator lint_off UNUSEDSIGNAL */
   dv_a_ext_t      [        ROWS-1:0]                        issue_a_ext;
   logic           [        COLS-1:0][           31:0]       issue_b_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                     issue_idle;
 
   dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        skew_a;
+  dv_a_ext_t      [        ROWS-1:0]                        skew_a_ext;
 
   logic           [        ROWS-1:0]                        reload_grid_valid;
   logic           [        COLS-1:0][           31:0]       reload_grid_data;
@@ -448,12 +446,14 @@ module dv_array
   dv_array_skew #(
       .ROWS(ROWS)
   ) u_skew (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_skew_ctl(issue_ctl),
-      .issue_skew_a  (issue_a),
-      .skew_row_ctl  (skew_ctl),
-      .skew_row_a    (skew_a)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_skew_ctl  (issue_ctl),
+      .issue_skew_a    (issue_a),
+      .issue_skew_a_ext(issue_a_ext),
+      .skew_row_ctl    (skew_ctl),
+      .skew_row_a      (skew_a),
+      .skew_row_a_ext  (skew_a_ext)
   );
 
   // PE grid
@@ -462,16 +462,18 @@ module dv_array
       .COLS    (COLS),
       .TRAINING(TRAINING)
   ) u_grid (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .skew_grid_ctl    (skew_ctl),
-      .skew_grid_a      (skew_a),
-      .issue_grid_b     (issue_b),
-      .reload_grid_valid(reload_grid_valid),
-      .reload_grid_data (reload_grid_data),
-      .grid_drain_done  (grid_drain_done),
-      .grid_drain_phase0(grid_drain_phase0),
-      .grid_drain_phase1(grid_drain_phase1)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .skew_grid_ctl     (skew_ctl),
+      .skew_grid_a       (skew_a),
+      .issue_grid_b      (issue_b),
+      .skew_grid_a_ext   (skew_a_ext),
+      .issue_grid_b_index(issue_b_index),
+      .reload_grid_valid (reload_grid_valid),
+      .reload_grid_data  (reload_grid_data),
+      .grid_drain_done   (grid_drain_done),
+      .grid_drain_phase0 (grid_drain_phase0),
+      .grid_drain_phase1 (grid_drain_phase1)
   );
 
   // Partial-sum reload
