@@ -239,8 +239,9 @@ Stage       What it holds                                     Registers
             (2x2 halves for E2M1)                             ``cmax_s2``
 3           Products aligned to the block maximum and summed  ``sum_s3``, ``carry_s3``,
             in two fan-in-4 levels                            ``neg_count_s3``, ``emax_s3``
-4           The step's sum after the last fan-in-4 level,     ``block_s4``, ``spec_s4``,
-            added to the block's earlier steps                ``emax_s4``, ``sigma_s4``
+4           The step's sum after the last fan-in-4 level,     ``block_s4``, ``block_less_s4``,
+            added to the block's earlier steps, the same sum  ``spec_s4``, ``exp_base_s4``,
+            less one, and the exponent of the window's bit 0  ``exp_high_less_s4``
 5           The normalized block value, and the operand of    ``tree_acc_block_s5``,
             the block's merge, unpacked                       ``merge_operand_s5``
 Merge 1     Exponent compare, aligned operands added and      ``u_fadd.magnitude_main_s1``,
@@ -248,6 +249,9 @@ Merge 1     Exponent compare, aligned operands added and      ``u_fadd.magnitude
 Merge 2     Leading one found, sum rounded or normalized      ``acc_phase``
             and written to its phase
 =========== ================================================= ====================================
+
+Stage 5 takes a negative block's magnitude as the complement of
+``block_less_s4``, so no carry chain comes ahead of its leading-zero count.
 
 The operand of a merge is registered with the block value, so the adder's
 first cycle starts from registers and holds no phase select. It is the

@@ -22,6 +22,8 @@ module dv_pe_tree
   localparam int unsigned LEVEL2_NODES = LEVEL1_NODES / 4;
   localparam int unsigned LZC_W = 32;
   localparam int unsigned LZC_COUNT_W = $clog2(LZC_W) + 1;
+  localparam int unsigned EXP_LOW_W = LZC_COUNT_W - 1;
+  localparam int unsigned EXP_HIGH_W = PE_BEXP_W - EXP_LOW_W;
 
   logic        [    PE_SLOTS-1:0][PE_WIN_W-1:0]               term;
   logic        [LEVEL1_NODES-1:0][PE_WIN_W-1:0]               level1_sum;
@@ -48,20 +50,27 @@ module dv_pe_tree
   logic        [    PE_WIN_W-1:0]                             merge_sum;
   logic        [    PE_WIN_W-1:0]                             merge_carry;
   logic        [    PE_WIN_W-1:0]                             block_next;
+  logic        [    PE_SIG_W-1:0]                             block_less_next;
   dv_pe_spec_t                                                spec_next;
+  logic signed [   PE_BEXP_W-1:0]                             frac_bits;
+  logic signed [   PE_BEXP_W-1:0]                             exp_base_next;
 
   dv_pe_ctl_t                                                 ctl_s4;
-  dv_pe_mode_e                                                mode_s4;
-  logic signed [   PE_BEXP_W-1:0]                             sigma_s4;
   logic                                                       scale_nan_s4;
   dv_pe_spec_t                                                spec_s4;
-  logic        [    PE_EXP_W-1:0]                             emax_s4;
   logic        [    PE_WIN_W-1:0]                             block_s4;
+  logic        [    PE_SIG_W-1:0]                             block_less_s4;
+  logic signed [   PE_BEXP_W-1:0]                             exp_base_s4;
+  logic        [  EXP_HIGH_W-1:0]                             exp_high_less_s4;
 
+  logic        [    PE_SIG_W-1:0]                             mag_pos;
+  logic        [    PE_SIG_W-1:0]                             mag_neg;
+  logic        [ LZC_COUNT_W-1:0]                             lzc_pos;
+  logic        [ LZC_COUNT_W-1:0]                             lzc_neg;
   logic        [    PE_SIG_W-1:0]                             block_mag;
   logic        [ LZC_COUNT_W-1:0]                             block_lzc;
-  logic signed [   PE_BEXP_W-1:0]                             exp_base;
-  logic signed [   PE_BEXP_W-1:0]                             frac_bits;
+  logic        [    PE_SIG_W-1:0]                             block_norm;
+  logic        [     EXP_LOW_W:0]                             exp_low;
   dv_pe_fop_t                                                 block_value;
 
   // Widen the magnitudes and invert negative ones; the +1 of each negation
@@ -168,9 +177,26 @@ module dv_pe_tree
       .csa_carry(merge_carry)
   );
 
+  // Add the sum less one beside the sum, so that stage 5 reads a negative
+  // block's magnitude as the complement of a register and needs no carry
+  // chain ahead of its leading-zero count
   always_comb begin
     block_next = merge_sum + merge_carry;
-    spec_next  = ctl_s3.block_first ? spec_s3 : (spec_s4 | spec_s3);
+    block_less_next = ~(merge_sum[PE_SIG_W-1:0] ^ merge_carry[PE_SIG_W-1:0])
+                    + {merge_sum[PE_SIG_W-2:0] | merge_carry[PE_SIG_W-2:0], 1'b0};
+    spec_next = ctl_s3.block_first ? spec_s3 : (spec_s4 | spec_s3);
+  end
+
+  // Exponent of the window's bit 0 with the scales; its upper bits less one
+  // are kept for the borrow of the leading-zero subtract
+  always_comb begin
+    case (mode_s3)
+      PE_MODE_2X2: frac_bits = PE_BEXP_W'(PE_FRAC_2X2);
+      PE_MODE_8X8: frac_bits = PE_BEXP_W'(PE_FRAC_8X8);
+      default:     frac_bits = PE_BEXP_W'(PE_FRAC_4X4);
+    endcase
+    exp_base_next = PE_BEXP_W'(emax_s3) + sigma_s3 - frac_bits
+                  - PE_BEXP_W'(PE_EXP_OFFSET) + PE_BEXP_W'(PE_EXP_BIAS_SIG);
   end
 
   // Stage 4 registers; tile markers of a block come from its first step
@@ -194,44 +220,66 @@ module dv_pe_tree
 
   always_ff @(posedge clk) begin
     if (ctl_s3.valid) begin
-      mode_s4 <= mode_s3;
-      sigma_s4 <= sigma_s3;
       scale_nan_s4 <= scale_nan_s3;
       spec_s4 <= spec_next;
-      emax_s4 <= emax_s3;
       block_s4 <= block_next;
+      block_less_s4 <= block_less_next;
+      exp_base_s4 <= exp_base_next;
+      exp_high_less_s4 <= exp_base_next[PE_BEXP_W-1:EXP_LOW_W] - EXP_HIGH_W'(1);
     end
   end
 
-  // Normalize the block sum; the scales and the window position set its
-  // exponent
+  // Count leading zeros of both magnitudes at once; the sign picks one
   always_comb begin
-    block_mag = block_s4[PE_WIN_W-1] ? PE_SIG_W'(-block_s4) : block_s4[PE_SIG_W-1:0];
-    case (mode_s4)
-      PE_MODE_2X2: frac_bits = PE_BEXP_W'(PE_FRAC_2X2);
-      PE_MODE_8X8: frac_bits = PE_BEXP_W'(PE_FRAC_8X8);
-      default:     frac_bits = PE_BEXP_W'(PE_FRAC_4X4);
-    endcase
-    exp_base = PE_BEXP_W'(emax_s4) + sigma_s4 - frac_bits
-             - PE_BEXP_W'(PE_EXP_OFFSET) + PE_BEXP_W'(PE_EXP_BIAS_SIG);
+    mag_pos = block_s4[PE_SIG_W-1:0];
+    mag_neg = ~block_less_s4;
   end
 
   dv_pe_lzc #(
       .WIDTH(LZC_W)
-  ) u_lzc (
-      .lzc_in   ({block_mag, (LZC_W - PE_SIG_W)'(0)}),
-      .lzc_count(block_lzc)
+  ) u_lzc_pos (
+      .lzc_in   ({mag_pos, (LZC_W - PE_SIG_W)'(0)}),
+      .lzc_count(lzc_pos)
   );
+
+  dv_pe_lzc #(
+      .WIDTH(LZC_W)
+  ) u_lzc_neg (
+      .lzc_in   ({mag_neg, (LZC_W - PE_SIG_W)'(0)}),
+      .lzc_count(lzc_neg)
+  );
+
+  // Normalize, shifting by the count's upper bits first because the leading
+  // zero count settles from its top bit down. A count of LZC_W only occurs
+  // for a zero block, which needs no shift.
+  always_comb begin
+    block_mag  = block_s4[PE_WIN_W-1] ? mag_neg : mag_pos;
+    block_lzc  = block_s4[PE_WIN_W-1] ? lzc_neg : lzc_pos;
+    block_norm = block_mag;
+    for (int level = EXP_LOW_W - 1; level >= 0; level--) begin
+      if (block_lzc[level]) begin
+        block_norm = block_norm << (1 << level);
+      end
+    end
+    exp_low = {1'b0, exp_base_s4[EXP_LOW_W-1:0]} - {1'b0, block_lzc[EXP_LOW_W-1:0]};
+  end
 
   always_comb begin
     block_value.nan = spec_s4.nan || scale_nan_s4 || (spec_s4.pos_inf && spec_s4.neg_inf);
     block_value.infinite = spec_s4.pos_inf || spec_s4.neg_inf;
     block_value.sign = block_value.infinite ? spec_s4.neg_inf : block_s4[PE_WIN_W-1];
-    block_value.sig = block_mag << block_lzc;
+    block_value.sig = block_norm;
 
     // A zero block takes the smallest exponent, so that the adder never
     // aligns the phase to it
-    block_value.exp = (block_mag == '0) ? PE_BEXP_W'(1) : exp_base - PE_BEXP_W'(block_lzc);
+    if (block_s4 == '0) begin
+      block_value.exp = PE_BEXP_W'(1);
+    end else begin
+      block_value.exp = {
+        exp_low[EXP_LOW_W] ? exp_high_less_s4 : exp_base_s4[PE_BEXP_W-1:EXP_LOW_W],
+        exp_low[EXP_LOW_W-1:0]
+      };
+    end
   end
 
   // Markers of the block that enters stage 5 next

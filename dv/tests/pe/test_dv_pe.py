@@ -655,6 +655,38 @@ async def test_cancellation(dut):
     await check_tiles(bench, tiles)
 
 
+def power_of_two_codes(rng, fmt, count):
+    """Codes whose significand is a power of two, of either sign."""
+    if fmt == fm.FMT_MXINT8:
+        magnitudes = 1 << rng.integers(0, 8, count)
+        signs = rng.integers(0, 2, count)
+        values = np.where((magnitudes == 128) | (signs == 1), -magnitudes, magnitudes)
+        return values & 0xFF
+    man_bits = fm.FLOAT_FORMATS[fmt].man_bits
+    codes = random_codes(rng, fmt, count)
+    return codes & ~((1 << man_bits) - 1)
+
+
+@cocotb.test()
+async def test_power_of_two_blocks(dut):
+    """Blocks of one or two products that sum to a power of two of either sign."""
+    bench = PeBench(dut, 13)
+    await bench.start()
+    rng = np.random.default_rng(13)
+    tiles = []
+    for fmt_a, fmt_b in legal_pairs():
+        tile = make_tile(rng, fmt_a, fmt_b, 8, label=f"{pair_label(fmt_a, fmt_b)} power of two")
+        size = tile.block_size()
+        for block in range(tile.blocks()):
+            base = block * size
+            tile.a_codes[base:base + size] = 0
+            kept = rng.choice(size, size=1 + block % 2, replace=False) + base
+            tile.a_codes[kept] = power_of_two_codes(rng, fmt_a, 1)[0]
+            tile.b_codes[kept] = power_of_two_codes(rng, fmt_b, 1)[0]
+        tiles.append(tile)
+    await check_tiles(bench, tiles)
+
+
 @cocotb.test()
 async def test_sparse_blocks(dut):
     """Zero runs: leading zero steps, zero halves and whole zero blocks."""
