@@ -229,14 +229,17 @@ in the registers of stage ``n`` at the end of cycle ``t + n``.
 =========== ================================================= ====================================
 Stage       What it holds                                     Registers
 =========== ================================================= ====================================
-0           The step's markers, formats and operands. B also  ``ctl_s0``, ``mode_s0``,
-            goes on to the PE below.                          ``sel_a_s0``, ``sel_b_s0``,
-                                                              ``a_s0``, ``pe_array_b_s0``
+0           The step's markers, formats and operands, and     ``ctl_s0``, ``mode_s0``,
+            the exponent of every element that can set the    ``sel_a_s0``, ``sel_b_s0``,
+            step maximum. B also goes on to the PE below.     ``a_s0``, ``pe_array_b_s0``,
+                                                              ``exp_a_s0``, ``exp_b_s0``,
+                                                              ``wide_a_s0``, ``wide_b_s0``,
+                                                              ``dw_scale_s0``
 1           Decoded elements, significand digits routed to    ``dec_mul_*_s1``
             the sub-multipliers, the step's largest product
             exponent and the sum of the two scales
 2           Products of the sixteen 4x4 sub-multipliers       ``mul_tree_*_s2``, ``product_s2``,
-            (2x2 halves for E2M1)                             ``cmax_s2``
+            (2x2 halves for E2M1), and the block maximum      ``emax_s2``
 3           Products aligned to the block maximum and summed  ``sum_s3``, ``carry_s3``,
             in two fan-in-4 levels                            ``neg_count_s3``, ``emax_s3``
 4           The step's sum after the last fan-in-4 level,     ``block_s4``, ``block_less_s4``,
@@ -250,6 +253,13 @@ Merge 2     Leading one found, sum rounded or normalized      ``acc_phase``
             and written to its phase
 =========== ================================================= ====================================
 
+The element exponents are decoded in front of the operand registers, so
+the search for the step's largest product exponent in stage 1 starts from
+registers that the format selects do not drive. In 4x4 mode this search
+works on exponent fields, and the formats' smallest exponents join the
+scale sum instead. The block maximum is chosen as a block's first step
+enters stage 2, looking ahead to the next step in stage 1 where the block
+has more than one step, so the alignment in stage 3 starts from a register.
 Stage 5 takes a negative block's magnitude as the complement of
 ``block_less_s4``, so no carry chain comes ahead of its leading-zero count.
 

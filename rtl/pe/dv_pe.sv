@@ -20,42 +20,53 @@ module dv_pe
     input  logic          [31:0] array_pe_reload_data
 );
 
-  dv_pe_ctl_t                                      step_ctl;
-  dv_pe_mode_e                                     step_mode;
-  dv_pe_fmt_sel_t                                  step_sel_a;
-  dv_pe_fmt_sel_t                                  step_sel_b;
-  logic                                            entry_buffer;
+  dv_pe_ctl_t                                           step_ctl;
+  dv_pe_mode_e                                          step_mode;
+  dv_pe_fmt_sel_t                                       step_sel_a;
+  dv_pe_fmt_sel_t                                       step_sel_b;
+  logic                                                 entry_buffer;
+  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] step_exp_a;
+  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] step_exp_b;
+  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  step_wide_a;
+  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  step_wide_b;
+  logic            [     PE_EXP_W-1:0]                  step_dw_scale;
 
-  dv_pe_ctl_t                                      ctl_s0;
-  logic                                            depthwise_s0;
-  dv_pe_mode_e                                     mode_s0;
-  dv_pe_fmt_sel_t                                  sel_a_s0;
-  dv_pe_fmt_sel_t                                  sel_b_s0;
-  dv_lane_step_t                                   a_s0;
+  dv_pe_ctl_t                                           ctl_s0;
+  logic                                                 depthwise_s0;
+  dv_pe_mode_e                                          mode_s0;
+  dv_pe_fmt_sel_t                                       sel_a_s0;
+  dv_pe_fmt_sel_t                                       sel_b_s0;
+  dv_lane_step_t                                        a_s0;
+  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] exp_a_s0;
+  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] exp_b_s0;
+  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  wide_a_s0;
+  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  wide_b_s0;
+  logic            [     PE_EXP_W-1:0]                  dw_scale_s0;
 
-  dv_pe_ctl_t                                      dec_mul_ctl_s1;
-  dv_pe_mode_e                                     dec_mul_mode_s1;
-  logic           [PE_SUBMULS-1:0][           3:0] dec_mul_sub_a_s1;
-  logic           [PE_SUBMULS-1:0][           3:0] dec_mul_sub_b_s1;
-  logic           [  PE_SLOTS-1:0][  PE_EXP_W-1:0] dec_mul_code_s1;
-  logic           [  PE_SLOTS-1:0]                 dec_mul_sign_s1;
-  logic           [  PE_EXP_W-1:0]                 dec_mul_cmax_s1;
-  logic signed    [ PE_BEXP_W-1:0]                 dec_mul_sigma_s1;
-  logic                                            dec_mul_scale_nan_s1;
-  dv_pe_spec_t                                     dec_mul_spec_s1;
+  dv_pe_ctl_t                                           dec_mul_ctl_s1;
+  dv_pe_mode_e                                          dec_mul_mode_s1;
+  logic            [   PE_SUBMULS-1:0][            3:0] dec_mul_sub_a_s1;
+  logic            [   PE_SUBMULS-1:0][            3:0] dec_mul_sub_b_s1;
+  logic            [     PE_SLOTS-1:0][   PE_EXP_W-1:0] dec_mul_code_s1;
+  logic            [     PE_SLOTS-1:0]                  dec_mul_sign_s1;
+  logic            [     PE_EXP_W-1:0]                  dec_mul_cmax_s1;
+  logic            [     PE_EXP_W-1:0]                  dec_mul_cmax_pair;
+  logic signed     [    PE_BEXP_W-1:0]                  dec_mul_sigma_s1;
+  logic                                                 dec_mul_scale_nan_s1;
+  dv_pe_spec_t                                          dec_mul_spec_s1;
 
-  dv_pe_ctl_t                                      mul_tree_ctl_s2;
-  dv_pe_mode_e                                     mul_tree_mode_s2;
-  logic signed    [ PE_BEXP_W-1:0]                 mul_tree_sigma_s2;
-  logic                                            mul_tree_scale_nan_s2;
-  dv_pe_spec_t                                     mul_tree_spec_s2;
-  logic           [  PE_EXP_W-1:0]                 mul_tree_emax_s3;
-  logic           [  PE_SLOTS-1:0][PE_ALIGN_W-1:0] mul_tree_mag_s3;
-  logic           [  PE_SLOTS-1:0]                 mul_tree_neg_s3;
+  dv_pe_ctl_t                                           mul_tree_ctl_s2;
+  dv_pe_mode_e                                          mul_tree_mode_s2;
+  logic signed     [    PE_BEXP_W-1:0]                  mul_tree_sigma_s2;
+  logic                                                 mul_tree_scale_nan_s2;
+  dv_pe_spec_t                                          mul_tree_spec_s2;
+  logic            [     PE_EXP_W-1:0]                  mul_tree_emax_s3;
+  logic            [     PE_SLOTS-1:0][ PE_ALIGN_W-1:0] mul_tree_mag_s3;
+  logic            [     PE_SLOTS-1:0]                  mul_tree_neg_s3;
 
-  dv_pe_ctl_t                                      tree_acc_ctl_s4;
-  dv_pe_ctl_t                                      tree_acc_ctl_s5;
-  dv_pe_fop_t                                      tree_acc_block_s5;
+  dv_pe_ctl_t                                           tree_acc_ctl_s4;
+  dv_pe_ctl_t                                           tree_acc_ctl_s5;
+  dv_pe_fop_t                                           tree_acc_block_s5;
 
   // Classify the step's formats ahead of the decode stage; the inference
   // build never sees BF16
@@ -70,6 +81,36 @@ module dv_pe
       step_mode = PE_MODE_2X2;
     end else begin
       step_mode = PE_MODE_4X4;
+    end
+  end
+
+  // Decode element exponents ahead of the operand registers, so that the
+  // step maximum starts from registers that no format select drives
+  dv_pe_exp u_exp_a (
+      .pe_exp_depthwise(array_pe_ctl.depthwise),
+      .pe_exp_col      (pe_col),
+      .pe_exp_sel      (step_sel_a),
+      .pe_exp_elems    (array_pe_a.elems),
+      .exp_pe_narrow   (step_exp_a),
+      .exp_pe_wide     (step_wide_a)
+  );
+
+  dv_pe_exp u_exp_b (
+      .pe_exp_depthwise(array_pe_ctl.depthwise),
+      .pe_exp_col      (pe_col),
+      .pe_exp_sel      (step_sel_b),
+      .pe_exp_elems    (array_pe_b.elems),
+      .exp_pe_narrow   (step_exp_b),
+      .exp_pe_wide     (step_wide_b)
+  );
+
+  // Both scales of a depthwise MX step enter its product exponent
+  always_comb begin
+    if (array_pe_ctl.depthwise && !step_sel_a.bf16) begin
+      step_dw_scale = PE_EXP_W'(array_pe_a.scale) + PE_EXP_W'(array_pe_b.scale)
+                    - PE_EXP_W'(2 * E8M0_BIAS);
+    end else begin
+      step_dw_scale = '0;
     end
   end
 
@@ -105,6 +146,11 @@ module dv_pe
       sel_a_s0 <= step_sel_a;
       sel_b_s0 <= step_sel_b;
       a_s0 <= array_pe_a;
+      exp_a_s0 <= step_exp_a;
+      exp_b_s0 <= step_exp_b;
+      wide_a_s0 <= step_wide_a;
+      wide_b_s0 <= step_wide_b;
+      dw_scale_s0 <= step_dw_scale;
       pe_array_b_s0 <= array_pe_b;
     end
   end
@@ -123,6 +169,11 @@ module dv_pe
       .pe_dec_sel_b_s0     (sel_b_s0),
       .pe_dec_a_s0         (a_s0),
       .pe_dec_b_s0         (pe_array_b_s0),
+      .pe_dec_exp_a_s0     (exp_a_s0),
+      .pe_dec_exp_b_s0     (exp_b_s0),
+      .pe_dec_wide_a_s0    (wide_a_s0),
+      .pe_dec_wide_b_s0    (wide_b_s0),
+      .pe_dec_dw_scale_s0  (dw_scale_s0),
       .dec_mul_ctl_s1      (dec_mul_ctl_s1),
       .dec_mul_mode_s1     (dec_mul_mode_s1),
       .dec_mul_sub_a_s1    (dec_mul_sub_a_s1),
@@ -130,6 +181,7 @@ module dv_pe
       .dec_mul_code_s1     (dec_mul_code_s1),
       .dec_mul_sign_s1     (dec_mul_sign_s1),
       .dec_mul_cmax_s1     (dec_mul_cmax_s1),
+      .dec_mul_cmax_pair   (dec_mul_cmax_pair),
       .dec_mul_sigma_s1    (dec_mul_sigma_s1),
       .dec_mul_scale_nan_s1(dec_mul_scale_nan_s1),
       .dec_mul_spec_s1     (dec_mul_spec_s1)
@@ -146,6 +198,7 @@ module dv_pe
       .dec_mul_code_s1      (dec_mul_code_s1),
       .dec_mul_sign_s1      (dec_mul_sign_s1),
       .dec_mul_cmax_s1      (dec_mul_cmax_s1),
+      .dec_mul_cmax_pair    (dec_mul_cmax_pair),
       .dec_mul_sigma_s1     (dec_mul_sigma_s1),
       .dec_mul_scale_nan_s1 (dec_mul_scale_nan_s1),
       .dec_mul_spec_s1      (dec_mul_spec_s1),

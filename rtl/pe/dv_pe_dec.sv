@@ -6,26 +6,32 @@ module dv_pe_dec
 #(
     parameter bit TRAINING = 1'b0
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic           [           2:0]               pe_col,
-    input  dv_pe_ctl_t                                    pe_dec_ctl_s0,
-    input  logic                                          pe_dec_depthwise_s0,
-    input  dv_pe_mode_e                                   pe_dec_mode_s0,
-    input  dv_pe_fmt_sel_t                                pe_dec_sel_a_s0,
-    input  dv_pe_fmt_sel_t                                pe_dec_sel_b_s0,
-    input  dv_lane_step_t                                 pe_dec_a_s0,
-    input  dv_lane_step_t                                 pe_dec_b_s0,
-    output dv_pe_ctl_t                                    dec_mul_ctl_s1,
-    output dv_pe_mode_e                                   dec_mul_mode_s1,
-    output logic           [PE_SUBMULS-1:0][         3:0] dec_mul_sub_a_s1,
-    output logic           [PE_SUBMULS-1:0][         3:0] dec_mul_sub_b_s1,
-    output logic           [  PE_SLOTS-1:0][PE_EXP_W-1:0] dec_mul_code_s1,
-    output logic           [  PE_SLOTS-1:0]               dec_mul_sign_s1,
-    output logic           [  PE_EXP_W-1:0]               dec_mul_cmax_s1,
-    output logic signed    [ PE_BEXP_W-1:0]               dec_mul_sigma_s1,
-    output logic                                          dec_mul_scale_nan_s1,
-    output dv_pe_spec_t                                   dec_mul_spec_s1
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic            [              2:0]                  pe_col,
+    input  dv_pe_ctl_t                                           pe_dec_ctl_s0,
+    input  logic                                                 pe_dec_depthwise_s0,
+    input  dv_pe_mode_e                                          pe_dec_mode_s0,
+    input  dv_pe_fmt_sel_t                                       pe_dec_sel_a_s0,
+    input  dv_pe_fmt_sel_t                                       pe_dec_sel_b_s0,
+    input  dv_lane_step_t                                        pe_dec_a_s0,
+    input  dv_lane_step_t                                        pe_dec_b_s0,
+    input  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] pe_dec_exp_a_s0,
+    input  logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] pe_dec_exp_b_s0,
+    input  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  pe_dec_wide_a_s0,
+    input  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  pe_dec_wide_b_s0,
+    input  logic            [     PE_EXP_W-1:0]                  pe_dec_dw_scale_s0,
+    output dv_pe_ctl_t                                           dec_mul_ctl_s1,
+    output dv_pe_mode_e                                          dec_mul_mode_s1,
+    output logic            [   PE_SUBMULS-1:0][            3:0] dec_mul_sub_a_s1,
+    output logic            [   PE_SUBMULS-1:0][            3:0] dec_mul_sub_b_s1,
+    output logic            [     PE_SLOTS-1:0][   PE_EXP_W-1:0] dec_mul_code_s1,
+    output logic            [     PE_SLOTS-1:0]                  dec_mul_sign_s1,
+    output logic            [     PE_EXP_W-1:0]                  dec_mul_cmax_s1,
+    output logic            [     PE_EXP_W-1:0]                  dec_mul_cmax_pair,
+    output logic signed     [    PE_BEXP_W-1:0]                  dec_mul_sigma_s1,
+    output logic                                                 dec_mul_scale_nan_s1,
+    output dv_pe_spec_t                                          dec_mul_spec_s1
 );
 
   // Exponents of E2M1 elements in 2x2 mode run from E2M1_EXP_MIN over
@@ -34,14 +40,15 @@ module dv_pe_dec
   localparam int unsigned E2M1_SUMS = 5;
   localparam int unsigned E2M1_SUM_W = 3;
 
-  // Product exponents of 4x4 mode in a narrow code; 0 marks no product
-  localparam int unsigned NARROW_W = 7;
-  localparam int NARROW_BIAS = 64;
-  localparam int unsigned NARROW_TOP = NARROW_W - 1;
+  // Product exponents of 4x4 mode in a narrow code, relative to the step's
+  // formats; 0 marks no product. A product's code is the sum of its narrow
+  // element exponents with NARROW_MARK set, so that a slot without a product
+  // lies more than the window below every product of its block.
+  localparam int unsigned NARROW_W = PE_NARROW_W + 2;
+  localparam int NARROW_MARK = 1 << (NARROW_W - 1);
 
   dv_pe_mode_e                                   mode;
   logic                                          is_bf16;
-  logic                                          is_int8;
   logic                                          depthwise;
 
   dv_pe_elem_t [   PE_SUBMULS-1:0]               elem_a_4x4;
@@ -56,6 +63,7 @@ module dv_pe_dec
   dv_pe_elem_t                                   bf16_dw_b;
 
   logic signed [    PE_BEXP_W-1:0]               scale_sum;
+  logic signed [    PE_BEXP_W-1:0]               sigma;
   logic                                          scale_nan;
 
   logic        [     PE_SLOTS-1:0][PE_EXP_W-1:0] slot_code;
@@ -66,21 +74,31 @@ module dv_pe_dec
   logic        [   PE_SUBMULS-1:0][         3:0] sub_b;
   logic        [     PE_EXP_W-1:0]               cmax;
   logic        [   PE_SUBMULS-1:0][NARROW_W-1:0] narrow_code;
+  logic        [PE_WIDE_ELEMS-1:0][PE_EXP_W-1:0] wide_code;
   dv_pe_spec_t                                   spec;
 
   // Classify the step
   always_comb begin
     mode = pe_dec_mode_s0;
     depthwise = pe_dec_depthwise_s0;
-    is_int8 = pe_dec_sel_a_s0.mxint8;
     is_bf16 = pe_dec_sel_a_s0.bf16;
   end
 
-  // Add both scales once; NaN scales only matter for MX formats
+  // Add both scales once; NaN scales only matter for MX formats. A 4x4
+  // product code is the exponent less both formats' smallest exponents plus
+  // two and NARROW_MARK, and PE_EXP_OFFSET stands for that part here.
   always_comb begin
     scale_sum = PE_BEXP_W'(pe_dec_a_s0.scale) + PE_BEXP_W'(pe_dec_b_s0.scale)
               - PE_BEXP_W'(2 * E8M0_BIAS);
     scale_nan = !is_bf16 && ((pe_dec_a_s0.scale == E8M0_NAN) || (pe_dec_b_s0.scale == E8M0_NAN));
+    if (depthwise || is_bf16) begin
+      sigma = '0;
+    end else if (mode == PE_MODE_4X4) begin
+      sigma = scale_sum + narrow_exp_min(pe_dec_sel_a_s0) + narrow_exp_min(pe_dec_sel_b_s0) -
+          PE_BEXP_W'(2 + NARROW_MARK) + PE_BEXP_W'(PE_EXP_OFFSET);
+    end else begin
+      sigma = scale_sum;
+    end
   end
 
   // Decode sixteen elements per operand for 4x4 products
@@ -142,6 +160,19 @@ module dv_pe_dec
     end
   end
 
+  // Product exponent codes of the wide lanes, from the exponents decoded
+  // ahead of the operand registers and the scales of a depthwise step
+  always_comb begin
+    for (int g = 0; g < PE_WIDE_ELEMS; g++) begin
+      if (pe_dec_wide_a_s0[g].counts && pe_dec_wide_b_s0[g].counts) begin
+        wide_code[g] = pe_dec_wide_a_s0[g].exp + pe_dec_wide_b_s0[g].exp + pe_dec_dw_scale_s0
+                     + PE_EXP_W'(PE_EXP_OFFSET);
+      end else begin
+        wide_code[g] = '0;
+      end
+    end
+  end
+
   // Route significands to the sub-multipliers and form product slots
   always_comb begin
     sub_a = '0;
@@ -172,15 +203,10 @@ module dv_pe_dec
               sub_a[4*g+s] = s[1] ? elem_a_8x8[g].sig[7:4] : elem_a_8x8[g].sig[3:0];
               sub_b[4*g+s] = s[0] ? elem_b_8x8[g].sig[7:4] : elem_b_8x8[g].sig[3:0];
             end
-            slot_code[8*g] = product_code(
-              elem_a_8x8[g],
-              elem_b_8x8[g],
-              (depthwise && !is_bf16) ? scale_sum : '0,
-              is_int8 && !depthwise
-            );
+            slot_code[8*g] = wide_code[g];
             slot_sign[8*g] = elem_a_8x8[g].sign ^ elem_b_8x8[g].sign;
-            slot_nan[8*g] = product_nan(elem_a_8x8[g], elem_b_8x8[g]);
-            slot_inf[8*g] = product_inf(elem_a_8x8[g], elem_b_8x8[g]);
+            slot_nan[8*g]  = product_nan(elem_a_8x8[g], elem_b_8x8[g]);
+            slot_inf[8*g]  = product_inf(elem_a_8x8[g], elem_b_8x8[g]);
           end
         end
       end
@@ -188,7 +214,7 @@ module dv_pe_dec
         for (int k = 0; k < PE_SUBMULS; k++) begin
           sub_a[k] = elem_a_4x4[k].sig[3:0];
           sub_b[k] = elem_b_4x4[k].sig[3:0];
-          slot_code[2*k] = product_code(elem_a_4x4[k], elem_b_4x4[k], '0, 1'b0);
+          slot_code[2*k] = PE_EXP_W'(narrow_code[k]);
           slot_sign[2*k] = elem_a_4x4[k].sign ^ elem_b_4x4[k].sign;
           slot_nan[2*k] = product_nan(elem_a_4x4[k], elem_b_4x4[k]);
           slot_inf[2*k] = product_inf(elem_a_4x4[k], elem_b_4x4[k]);
@@ -198,9 +224,12 @@ module dv_pe_dec
   end
 
   // Find the largest product exponent of the step, with a search for each
-  // mode. In 4x4 mode every element exponent lies in [-17, 13], so the
-  // sixteen product exponents are compared in NARROW_W bits above
-  // NARROW_BIAS, four at a time. An 8x8 step has at most four products, in
+  // mode. In 4x4 mode the sixteen product exponents are summed from the
+  // element exponents decoded ahead of the operand registers, so that the
+  // search does not wait for the format selects, and compared in NARROW_W
+  // bits, four at a time. The formats' part of the exponent is the same for
+  // every product of a block and joins the scales instead. An 8x8 step has
+  // at most four products, in
   // slots 0, 8, 16 and 24. In 2x2 mode a product exponent is one of
   // E2M1_SUMS, and a flag per value does.
   always_comb begin
@@ -211,13 +240,18 @@ module dv_pe_dec
     logic [E2M1_SUM_W-1:0] sum_max;
 
     for (int k = 0; k < PE_SUBMULS; k++) begin
-      narrow_code[k] = narrow_of(slot_code[2*k]);
+      if ((pe_dec_exp_a_s0[k] == '0) || (pe_dec_exp_b_s0[k] == '0)) begin
+        narrow_code[k] = '0;
+      end else begin
+        narrow_code[k] = NARROW_W'(NARROW_MARK) + NARROW_W'(pe_dec_exp_a_s0[k])
+                       + NARROW_W'(pe_dec_exp_b_s0[k]);
+      end
     end
     for (int i = 0; i < PE_SUBMULS / 4; i++) begin
       narrow_level1[i] = narrow_max4(narrow_code[4*i+:4]);
     end
     narrow_max = narrow_max4(narrow_level1);
-    wide_max   = wide_max4({slot_code[24], slot_code[16], slot_code[8], slot_code[0]});
+    wide_max   = wide_max4(wide_code);
 
     sum_seen   = '0;
     for (int s = 0; s < PE_SLOTS; s++) begin
@@ -234,8 +268,7 @@ module dv_pe_dec
       PE_MODE_2X2: cmax = PE_EXP_W'(PE_EXP_OFFSET + 2 * E2M1_EXP_MIN) + PE_EXP_W'(sum_max);
       PE_MODE_8X8: cmax = wide_max;
       default: begin
-        cmax = (narrow_max == '0) ? '0
-             : PE_EXP_W'(narrow_max) + PE_EXP_W'(PE_EXP_OFFSET - NARROW_BIAS);
+        cmax = PE_EXP_W'(narrow_max);
       end
     endcase
   end
@@ -246,6 +279,10 @@ module dv_pe_dec
     spec.pos_inf = |(slot_inf & ~slot_sign);
     spec.neg_inf = |(slot_inf & slot_sign);
   end
+
+  // Larger of this step's maximum and that of the step ahead of it in stage
+  // 1, for the block maximum of a block's first step
+  assign dec_mul_cmax_pair = (cmax > dec_mul_cmax_s1) ? cmax : dec_mul_cmax_s1;
 
   // Stage 1 registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,60 +304,15 @@ module dv_pe_dec
       dec_mul_code_s1 <= slot_code;
       dec_mul_sign_s1 <= slot_sign;
       dec_mul_cmax_s1 <= cmax;
-      dec_mul_sigma_s1 <= (depthwise || is_bf16) ? '0 : scale_sum;
+      dec_mul_sigma_s1 <= sigma;
       dec_mul_scale_nan_s1 <= scale_nan;
       dec_mul_spec_s1 <= spec;
     end
   end
 
-  // Element fields of MX operands; BF16 fields are taken apart
+  // Special-value class of a product. These helpers take whole element
+  // records and read only their class fields.
   /* verilator lint_off UNUSEDSIGNAL */
-
-  // Element field of an MX operand for the 4x4 decoders
-  function automatic logic [7:0] element_code(dv_pe_fmt_sel_t sel, logic [127:0] elems, int index);
-    return ({8{sel.mxint8 || sel.e5m2 || sel.e4m3}} & elems[8*index+:8])
-         | ({8{sel.e3m2 || sel.e2m3}} & {2'b0, elems[6*index+:6]})
-         | ({8{sel.e2m1}} & {4'b0, elems[4*index+:4]});
-  endfunction
-
-  // Depthwise element field of this column
-  function automatic logic [7:0] dw_field(dv_pe_fmt_sel_t sel, logic [127:0] elems,
-                                          logic [2:0] column);
-    return ({8{sel.mxint8 || sel.e5m2 || sel.e4m3}} & elems[8*column+:8])
-         | ({8{sel.e3m2 || sel.e2m3}} & {2'b0, elems[6*column+:6]})
-         | ({8{sel.e2m1}} & {4'b0, elems[4*column+:4]});
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Depthwise element of any format, significand left-justified in eight bits
-  function automatic dv_pe_elem_t decode_dw(dv_pe_fmt_sel_t sel, logic [7:0] field,
-                                            dv_pe_elem_t bf16);
-    dv_pe_elem_t elem;
-    if (sel.bf16) begin
-      elem = bf16;
-    end else begin
-      elem = decode_mx(sel, field);
-      if (!sel.mxint8) begin
-        elem.sig = {elem.sig[3:0], 4'b0};
-        elem.exp = elem.exp - 10'sd4;
-      end
-    end
-    return elem;
-  endfunction
-
-  // Product exponent code, 0 for a product that takes no part in the maximum.
-  // These helpers take whole element records and read only their class and
-  // exponent fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PE_EXP_W-1:0] product_code(
-      dv_pe_elem_t a, dv_pe_elem_t b, logic signed [PE_BEXP_W-1:0] scale, logic always_counts);
-    logic [PE_EXP_W-1:0] exp_sum;
-    logic                counts;
-    exp_sum = unsigned'(a.exp) + unsigned'(b.exp) + PE_EXP_W'(scale) + PE_EXP_W'(PE_EXP_OFFSET);
-    counts = always_counts || (!a.zero && !b.zero && !a.infinite && !a.nan && !b.infinite && !b.nan);
-    product_code = counts ? exp_sum : '0;
-  endfunction
-
   function automatic logic product_nan(dv_pe_elem_t a, dv_pe_elem_t b);
     product_nan = a.nan || b.nan || (a.infinite && b.zero) || (a.zero && b.infinite);
   endfunction
@@ -334,18 +326,6 @@ module dv_pe_dec
   function automatic logic [E2M1_SUM_W-1:0] e2m1_sum(logic signed [9:0] exp_a,
                                                      logic signed [9:0] exp_b);
     e2m1_sum = E2M1_SUM_W'(exp_a + exp_b - 10'(2 * E2M1_EXP_MIN));
-  endfunction
-
-  // Narrow code of a 4x4 product code: the code less PE_EXP_OFFSET plus
-  // NARROW_BIAS fits NARROW_W bits, and PE_EXP_OFFSET is a multiple of
-  // 2^NARROW_W, so it is the low bits of the code plus NARROW_BIAS. That
-  // bias is half of 2^NARROW_W and only flips the top bit.
-  function automatic logic [NARROW_W-1:0] narrow_of(logic [PE_EXP_W-1:0] code);
-    if (code == '0) begin
-      narrow_of = '0;
-    end else begin
-      narrow_of = {!code[NARROW_TOP], code[NARROW_TOP-1:0]};
-    end
   endfunction
 
   // Largest of four codes in one step: every pair is compared at once, and

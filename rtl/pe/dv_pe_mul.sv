@@ -12,6 +12,7 @@ module dv_pe_mul
     input  logic        [  PE_SLOTS-1:0][  PE_EXP_W-1:0] dec_mul_code_s1,
     input  logic        [  PE_SLOTS-1:0]                 dec_mul_sign_s1,
     input  logic        [  PE_EXP_W-1:0]                 dec_mul_cmax_s1,
+    input  logic        [  PE_EXP_W-1:0]                 dec_mul_cmax_pair,
     input  logic signed [ PE_BEXP_W-1:0]                 dec_mul_sigma_s1,
     input  logic                                         dec_mul_scale_nan_s1,
     input  dv_pe_spec_t                                  dec_mul_spec_s1,
@@ -34,10 +35,9 @@ module dv_pe_mul
 
   logic [  PE_SLOTS-1:0][PE_EXP_W-1:0] code_s2;
   logic [  PE_SLOTS-1:0]               sign_s2;
-  logic [  PE_EXP_W-1:0]               cmax_s2;
   logic [PE_SUBMULS-1:0][         7:0] product_s2;
 
-  logic [  PE_EXP_W-1:0]               emax_held;
+  logic [  PE_EXP_W-1:0]               emax_s2;
   logic [  PE_EXP_W-1:0]               emax;
 
   // Sixteen 4x4 sub-multipliers; 2x2 split for E2M1 x E2M1
@@ -91,30 +91,22 @@ module dv_pe_mul
       mul_tree_spec_s2 <= dec_mul_spec_s1;
       code_s2 <= dec_mul_code_s1;
       sign_s2 <= dec_mul_sign_s1;
-      cmax_s2 <= dec_mul_cmax_s1;
       product_s2 <= product;
     end
   end
 
-  // Block maximum: the first step of a longer block looks one step ahead,
-  // because its steps arrive back to back and the next one has left stage 1
-  always_comb begin
-    if (!mul_tree_ctl_s2.block_first) begin
-      emax = emax_held;
-    end else if (mul_tree_ctl_s2.block_last) begin
-      emax = cmax_s2;
-    end else begin
-      emax = (dec_mul_cmax_s1 > cmax_s2) ? dec_mul_cmax_s1 : cmax_s2;
+  // Block maximum, chosen as the block's first step enters stage 2 and held
+  // for its other steps. A longer block looks one step ahead, because its
+  // steps arrive back to back and the next one is then in stage 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emax_s2 <= '0;
+    end else if (dec_mul_ctl_s1.valid && dec_mul_ctl_s1.block_first) begin
+      emax_s2 <= dec_mul_ctl_s1.block_last ? dec_mul_cmax_s1 : dec_mul_cmax_pair;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emax_held <= '0;
-    end else if (mul_tree_ctl_s2.valid) begin
-      emax_held <= emax;
-    end
-  end
+  assign emax = emax_s2;
 
   assign mul_tree_emax_s3 = emax;
 

@@ -29,6 +29,12 @@ package dv_pe_pkg;
   localparam int unsigned PE_SHIFT_W = 5;
   localparam int unsigned PE_NEG_W = 6;
 
+  // Exponent field of a 4x4 element, raised to 1 for subnormals and zero,
+  // so that it exceeds the element exponent by one less than the format's
+  // smallest exponent; 0 marks an element that takes no part in the block
+  // maximum
+  localparam int unsigned PE_NARROW_W = 5;
+
   // Window fraction bits by multiplier mode
   localparam int unsigned PE_FRAC_4X4 = 14;
   localparam int unsigned PE_FRAC_2X2 = 18;
@@ -87,6 +93,12 @@ package dv_pe_pkg;
     logic              nan;
   } dv_pe_elem_t;
 
+  // Exponent of a wide element and whether its products join the maximum
+  typedef struct packed {
+    logic                counts;
+    logic [PE_EXP_W-1:0] exp;
+  } dv_pe_wide_exp_t;
+
   // Formats of an operand as one-hot selects
   typedef struct packed {
     logic mxint8;
@@ -109,6 +121,16 @@ package dv_pe_pkg;
     sel.bf16   = (fmt == FMT_BF16);
     return sel;
   endfunction
+
+  // Smallest element exponent of a 4x4 format, as float_elem takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [PE_BEXP_W-1:0] narrow_exp_min(dv_pe_fmt_sel_t sel);
+    return ({PE_BEXP_W{sel.e5m2}} & PE_BEXP_W'(-17))
+         | ({PE_BEXP_W{sel.e4m3}} & PE_BEXP_W'(-9))
+         | ({PE_BEXP_W{sel.e3m2}} & PE_BEXP_W'(-5))
+         | ({PE_BEXP_W{sel.e2m3 || sel.e2m1}} & PE_BEXP_W'(-3));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Element with significand bits (hidden bit first) and the exponent that
   // the smallest exponent field gives
@@ -180,6 +202,23 @@ package dv_pe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Element field of an MX operand for the 4x4 decoders
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [7:0] element_code(dv_pe_fmt_sel_t sel, logic [127:0] elems, int index);
+    return ({8{sel.mxint8 || sel.e5m2 || sel.e4m3}} & elems[8*index+:8])
+         | ({8{sel.e3m2 || sel.e2m3}} & {2'b0, elems[6*index+:6]})
+         | ({8{sel.e2m1}} & {4'b0, elems[4*index+:4]});
+  endfunction
+
+  // Depthwise element field of a column
+  function automatic logic [7:0] dw_field(dv_pe_fmt_sel_t sel, logic [127:0] elems,
+                                          logic [2:0] column);
+    return ({8{sel.mxint8 || sel.e5m2 || sel.e4m3}} & elems[8*column+:8])
+         | ({8{sel.e3m2 || sel.e2m3}} & {2'b0, elems[6*column+:6]})
+         | ({8{sel.e2m1}} & {4'b0, elems[4*column+:4]});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Decode one BF16 element, significand in eight bits
   function automatic dv_pe_elem_t decode_bf16(logic [15:0] code);
     dv_pe_elem_t elem;
@@ -192,6 +231,22 @@ package dv_pe_pkg;
     elem.sig = (exp_field == 8'hFF) ? 8'd0 : {exp_field != 8'd0, code[6:0]};
     elem.exp = (exp_field == 8'd0) ? -10'sd133 : signed'(10'(exp_field)) - 10'sd134;
     elem.zero = (elem.sig == 8'd0) && !elem.infinite && !elem.nan;
+    return elem;
+  endfunction
+
+  // Depthwise element of any format, significand left-justified in eight bits
+  function automatic dv_pe_elem_t decode_dw(dv_pe_fmt_sel_t sel, logic [7:0] field,
+                                            dv_pe_elem_t bf16);
+    dv_pe_elem_t elem;
+    if (sel.bf16) begin
+      elem = bf16;
+    end else begin
+      elem = decode_mx(sel, field);
+      if (!sel.mxint8) begin
+        elem.sig = {elem.sig[3:0], 4'b0};
+        elem.exp = elem.exp - 10'sd4;
+      end
+    end
     return elem;
   endfunction
 
