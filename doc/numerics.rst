@@ -194,8 +194,14 @@ Port                       Dir Width   Description
                                        element
 ``array_pe_ctl``           in  struct  ``dv_step_ctl_t`` of the step
 ``array_pe_a``             in  struct  A step (``dv_lane_step_t``)
+``array_pe_a_ext``         in  struct  Second half of the A positions and
+                                       their NaN or Inf flags
+                                       (``dv_a_ext_t``), sparse steps only
 ``array_pe_b``             in  struct  B step from the PE above
+``array_pe_b_index``       in  32      Indices of the stored B values,
+                                       sparse steps only
 ``pe_array_b_s0``          out struct  Registered B step for the PE below
+``pe_array_b_index_s0``    out 32      Registered indices for the PE below
 ``pe_array_done_valid``    out 1       One-cycle pulse, a tile is final
 ``pe_array_phase0``        out 32      Phase 0 of the finished tile
 ``pe_array_phase1``        out 32      Phase 1 of the finished tile
@@ -208,8 +214,8 @@ steps of a block must arrive in consecutive cycles, with ``block_first``
 on the first and ``block_last`` on the last, and the formats and
 ``depthwise`` must not change within a block. ``tile_first`` is set on the
 first step of a tile with ``acc_load`` giving its initial value, and
-``tile_last`` on the last step. ``pe_array_b_s0`` is loaded only by valid
-steps. Cycles below are counted from the cycle ``t`` in which a step is
+``tile_last`` on the last step. ``pe_array_b_s0`` and
+``pe_array_b_index_s0`` are loaded only by valid steps. Cycles below are counted from the cycle ``t`` in which a step is
 presented at the ports.
 
 ========================================= ========================================
@@ -252,6 +258,22 @@ Merge 1     Exponent compare, aligned operands added and      ``u_fadd.magnitude
 Merge 2     Leading one found, sum rounded or normalized      ``acc_phase``
             and written to its phase
 =========== ================================================= ====================================
+
+A sparse step (``array_pe_ctl.sparse``) carries 32 A positions of an MX
+floating-point pair, the first 16 in ``array_pe_a.elems`` and the rest in
+``array_pe_a_ext.elems_hi`` (all 32 in ``array_pe_a.elems`` for E2M1
+against E2M1), or 8 of an MXINT8 pair, 4 in each. B holds the stored values
+where a dense step of the pair holds its first elements, and stored value
+``k`` has its index in bits ``[2k+1:2k]`` of ``array_pe_b_index``. In front
+of the A operand register each stored value takes the A element at position
+``4 * floor(k / 2)`` plus its index, and the chosen elements are packed as a
+dense step of the pair, so the rest of the pipeline sees an ordinary step.
+E2M1 against E2M1 then runs in 4x4 mode, which gives the same block value
+because its products are exact in either mode. The ``special`` flags of the positions that
+neither index of a group names are ORed into the step's NaN. Sparse and
+dense steps can follow each other in consecutive cycles, and ``sparse``
+must not change within a block. A sparse block has 1 step for an MX
+floating-point pair and 4 for MXINT8.
 
 The element exponents are decoded in front of the operand registers, so
 the search for the step's largest product exponent in stage 1 starts from

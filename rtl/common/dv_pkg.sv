@@ -500,6 +500,13 @@ package dv_pkg;
     logic [7:0]   scale;
   } dv_lane_step_t;
 
+  // A elements of a sparse K-step beyond those of its first dense step, and
+  // a NaN or Inf flag per A position of the step
+  typedef struct packed {
+    logic [127:0] elems_hi;
+    logic [31:0]  special;
+  } dv_a_ext_t;
+
   // Step markers that travel with every K-step
   typedef struct packed {
     logic    valid;
@@ -511,6 +518,7 @@ package dv_pkg;
     logic    block_last;
     logic    tile_first;
     logic    tile_last;
+    logic    sparse;
   } dv_step_ctl_t;
 
 endpackage

@@ -11,8 +11,11 @@ module dv_pe
     input  logic          [ 2:0] pe_col,
     input  dv_step_ctl_t         array_pe_ctl,
     input  dv_lane_step_t        array_pe_a,
+    input  dv_a_ext_t            array_pe_a_ext,
     input  dv_lane_step_t        array_pe_b,
+    input  logic          [31:0] array_pe_b_index,
     output dv_lane_step_t        pe_array_b_s0,
+    output logic          [31:0] pe_array_b_index_s0,
     output logic                 pe_array_done_valid,
     output logic          [31:0] pe_array_phase0,
     output logic          [31:0] pe_array_phase1,
@@ -25,6 +28,8 @@ module dv_pe
   dv_pe_fmt_sel_t                                       step_sel_a;
   dv_pe_fmt_sel_t                                       step_sel_b;
   logic                                                 entry_buffer;
+  dv_lane_step_t                                        step_a;
+  logic                                                 step_sparse_nan;
   logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] step_exp_a;
   logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] step_exp_b;
   dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  step_wide_a;
@@ -37,6 +42,7 @@ module dv_pe
   dv_pe_fmt_sel_t                                       sel_a_s0;
   dv_pe_fmt_sel_t                                       sel_b_s0;
   dv_lane_step_t                                        a_s0;
+  logic                                                 sparse_nan_s0;
   logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] exp_a_s0;
   logic            [   PE_SUBMULS-1:0][PE_NARROW_W-1:0] exp_b_s0;
   dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  wide_a_s0;
@@ -77,12 +83,26 @@ module dv_pe
     step_sel_b.bf16 = TRAINING && step_sel_b.bf16;
     if (array_pe_ctl.depthwise || step_sel_a.mxint8 || step_sel_a.bf16) begin
       step_mode = PE_MODE_8X8;
-    end else if (step_sel_a.e2m1 && step_sel_b.e2m1) begin
+    end else if (step_sel_a.e2m1 && step_sel_b.e2m1 && !array_pe_ctl.sparse) begin
       step_mode = PE_MODE_2X2;
     end else begin
       step_mode = PE_MODE_4X4;
     end
   end
+
+  // Select the A element of each stored value of a sparse step. Its 16
+  // products then make an ordinary step, and E2M1 against E2M1 takes them
+  // in 4x4 mode.
+  dv_pe_sparse u_sparse (
+      .pe_sparse_sparse  (array_pe_ctl.sparse),
+      .pe_sparse_sel_a   (step_sel_a),
+      .pe_sparse_pair_2x2(step_sel_a.e2m1 && step_sel_b.e2m1),
+      .pe_sparse_a       (array_pe_a),
+      .pe_sparse_a_ext   (array_pe_a_ext),
+      .pe_sparse_index   (array_pe_b_index),
+      .sparse_pe_a       (step_a),
+      .sparse_pe_nan     (step_sparse_nan)
+  );
 
   // Decode element exponents ahead of the operand registers, so that the
   // step maximum starts from registers that no format select drives
@@ -90,7 +110,7 @@ module dv_pe
       .pe_exp_depthwise(array_pe_ctl.depthwise),
       .pe_exp_col      (pe_col),
       .pe_exp_sel      (step_sel_a),
-      .pe_exp_elems    (array_pe_a.elems),
+      .pe_exp_elems    (step_a.elems),
       .exp_pe_narrow   (step_exp_a),
       .exp_pe_wide     (step_wide_a)
   );
@@ -145,13 +165,15 @@ module dv_pe
       mode_s0 <= step_mode;
       sel_a_s0 <= step_sel_a;
       sel_b_s0 <= step_sel_b;
-      a_s0 <= array_pe_a;
+      a_s0 <= step_a;
+      sparse_nan_s0 <= step_sparse_nan;
       exp_a_s0 <= step_exp_a;
       exp_b_s0 <= step_exp_b;
       wide_a_s0 <= step_wide_a;
       wide_b_s0 <= step_wide_b;
       dw_scale_s0 <= step_dw_scale;
       pe_array_b_s0 <= array_pe_b;
+      pe_array_b_index_s0 <= array_pe_b_index;
     end
   end
 
@@ -174,6 +196,7 @@ module dv_pe
       .pe_dec_wide_a_s0    (wide_a_s0),
       .pe_dec_wide_b_s0    (wide_b_s0),
       .pe_dec_dw_scale_s0  (dw_scale_s0),
+      .pe_dec_sparse_nan_s0(sparse_nan_s0),
       .dec_mul_ctl_s1      (dec_mul_ctl_s1),
       .dec_mul_mode_s1     (dec_mul_mode_s1),
       .dec_mul_sub_a_s1    (dec_mul_sub_a_s1),

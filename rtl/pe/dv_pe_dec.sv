@@ -21,6 +21,7 @@ module dv_pe_dec
     input  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  pe_dec_wide_a_s0,
     input  dv_pe_wide_exp_t [PE_WIDE_ELEMS-1:0]                  pe_dec_wide_b_s0,
     input  logic            [     PE_EXP_W-1:0]                  pe_dec_dw_scale_s0,
+    input  logic                                                 pe_dec_sparse_nan_s0,
     output dv_pe_ctl_t                                           dec_mul_ctl_s1,
     output dv_pe_mode_e                                          dec_mul_mode_s1,
     output logic            [   PE_SUBMULS-1:0][            3:0] dec_mul_sub_a_s1,
@@ -275,7 +276,7 @@ module dv_pe_dec
 
   // Summarize special values of the step
   always_comb begin
-    spec.nan = |slot_nan;
+    spec.nan = |slot_nan || pe_dec_sparse_nan_s0;
     spec.pos_inf = |(slot_inf & ~slot_sign);
     spec.neg_inf = |(slot_inf & slot_sign);
   end

@@ -2,6 +2,7 @@ rtl/pe/dv_pe_pkg.sv
 rtl/pe/dv_pe_lzc.sv
 rtl/pe/dv_pe_csa42.sv
 rtl/pe/dv_pe_submul.sv
+rtl/pe/dv_pe_sparse.sv
 rtl/pe/dv_pe_exp.sv
 rtl/pe/dv_pe_dec.sv
 rtl/pe/dv_pe_mul.sv

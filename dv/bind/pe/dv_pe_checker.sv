@@ -40,13 +40,15 @@ module dv_pe_checker
 
   assign step = array_pe_ctl.valid;
 
-  // Steps per block of the step's format pair
+  // Steps per block of the step's format pair; a sparse MX floating-point
+  // step is a whole block
   always_comb begin
     if (array_pe_ctl.depthwise || (array_pe_ctl.fmt_a == FMT_BF16)) begin
       steps_expected = STEP_COUNT_W'(1);
     end else if (array_pe_ctl.fmt_a == FMT_MXINT8) begin
-      steps_expected = STEP_COUNT_W'(8);
-    end else if ((array_pe_ctl.fmt_a == FMT_E2M1) && (array_pe_ctl.fmt_b == FMT_E2M1)) begin
+      steps_expected = array_pe_ctl.sparse ? STEP_COUNT_W'(4) : STEP_COUNT_W'(8);
+    end else if (array_pe_ctl.sparse
+        || ((array_pe_ctl.fmt_a == FMT_E2M1) && (array_pe_ctl.fmt_b == FMT_E2M1))) begin
       steps_expected = STEP_COUNT_W'(1);
     end else begin
       steps_expected = STEP_COUNT_W'(2);
@@ -136,7 +138,14 @@ module dv_pe_checker
       array_pe_ctl.fmt_b
   ) && $stable(
       array_pe_ctl.depthwise
+  ) && $stable(
+      array_pe_ctl.sparse
   ));
+
+  // Sparse steps have no depthwise or BF16 form
+  a_sparse_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && array_pe_ctl.sparse |-> !array_pe_ctl.depthwise && (array_pe_ctl.fmt_a != FMT_BF16));
   a_block_step_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       step && array_pe_ctl.block_last

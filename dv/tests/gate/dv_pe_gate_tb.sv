@@ -11,10 +11,13 @@ module dv_pe_gate_tb;
   logic [                      2:0] pe_col;
   logic [ $bits(dv_step_ctl_t)-1:0] array_pe_ctl;
   logic [$bits(dv_lane_step_t)-1:0] array_pe_a;
+  logic [    $bits(dv_a_ext_t)-1:0] array_pe_a_ext;
   logic [$bits(dv_lane_step_t)-1:0] array_pe_b;
+  logic [                     31:0] array_pe_b_index;
   // Data outputs may stay unknown while no step has run
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$bits(dv_lane_step_t)-1:0] pe_array_b_s0;
+  logic [                     31:0] pe_array_b_index_s0;
   logic                             pe_array_done_valid;
   logic [                     31:0] pe_array_phase0;
   logic [                     31:0] pe_array_phase1;
@@ -29,8 +32,11 @@ module dv_pe_gate_tb;
       .pe_col               (pe_col),
       .array_pe_ctl         (array_pe_ctl),
       .array_pe_a           (array_pe_a),
+      .array_pe_a_ext       (array_pe_a_ext),
       .array_pe_b           (array_pe_b),
+      .array_pe_b_index     (array_pe_b_index),
       .pe_array_b_s0        (pe_array_b_s0),
+      .pe_array_b_index_s0  (pe_array_b_index_s0),
       .pe_array_done_valid  (pe_array_done_valid),
       .pe_array_phase0      (pe_array_phase0),
       .pe_array_phase1      (pe_array_phase1),
@@ -51,7 +57,9 @@ module dv_pe_gate_tb;
     pe_col = 3'd5;
     array_pe_ctl = 'x;
     array_pe_a = 'x;
+    array_pe_a_ext = 'x;
     array_pe_b = 'x;
+    array_pe_b_index = 'x;
     array_pe_reload_valid = 1'bx;
     array_pe_reload_data = 'x;
     repeat (RESET_CYCLES) @(posedge clk);

@@ -17,14 +17,19 @@ module dv_pe_tb
     input  logic         step_block_last,
     input  logic         step_tile_first,
     input  logic         step_tile_last,
+    input  logic         step_sparse,
     input  logic [127:0] a_elems,
     input  logic [  7:0] a_scale,
+    input  logic [127:0] a_elems_hi,
+    input  logic [ 31:0] a_special,
     input  logic [127:0] b_elems,
     input  logic [  7:0] b_scale,
+    input  logic [ 31:0] b_index,
     input  logic         reload_valid,
     input  logic [ 31:0] reload_data,
     output logic [127:0] b_s0_elems,
     output logic [  7:0] b_s0_scale,
+    output logic [ 31:0] b_s0_index,
     output logic         done_valid,
     output logic [ 31:0] phase0,
     output logic [ 31:0] phase1,
@@ -39,6 +44,7 @@ module dv_pe_tb
 
   dv_step_ctl_t  step;
   dv_lane_step_t a_step;
+  dv_a_ext_t     a_ext;
   dv_lane_step_t b_step;
   dv_lane_step_t b_step_s0;
 
@@ -52,8 +58,11 @@ module dv_pe_tb
     step.block_last = step_block_last;
     step.tile_first = step_tile_first;
     step.tile_last = step_tile_last;
+    step.sparse = step_sparse;
     a_step.elems = a_elems;
     a_step.scale = a_scale;
+    a_ext.elems_hi = a_elems_hi;
+    a_ext.special = a_special;
     b_step.elems = b_elems;
     b_step.scale = b_scale;
   end
@@ -66,8 +75,11 @@ module dv_pe_tb
       .pe_col               (pe_col),
       .array_pe_ctl         (step),
       .array_pe_a           (a_step),
+      .array_pe_a_ext       (a_ext),
       .array_pe_b           (b_step),
+      .array_pe_b_index     (b_index),
       .pe_array_b_s0        (b_step_s0),
+      .pe_array_b_index_s0  (b_s0_index),
       .pe_array_done_valid  (done_valid),
       .pe_array_phase0      (phase0),
       .pe_array_phase1      (phase1),

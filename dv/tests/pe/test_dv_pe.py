@@ -86,8 +86,15 @@ class Tile:
     init: int = None
     depthwise: bool = False
     label: str = ""
+    b_index: np.ndarray = None
+
+    @property
+    def sparse(self):
+        return self.b_index is not None
 
     def steps_per_block(self):
+        if self.sparse:
+            return 4 if self.fmt_a == fm.FMT_MXINT8 else 1
         if self.depthwise or self.fmt_a == fm.FMT_BF16:
             return 1
         if self.fmt_a == fm.FMT_MXINT8:
@@ -128,6 +135,8 @@ def make_dw_tile(rng, fmt, taps, init=None, scale_range=(117, 137), label=""):
 
 def expected(tile, column):
     """(result bits, phase0 bits, phase1 bits) from the reference model."""
+    if tile.sparse:
+        return sparse_expected(tile)
     if tile.depthwise:
         a = tile.a_codes.reshape(-1, DW_LANES)[:, column]
         b = tile.b_codes.reshape(-1, DW_LANES)[:, column]
@@ -148,6 +157,11 @@ def expected(tile, column):
 
 def dequantized(tile, column):
     """Element values with their scales, as float64 rows for the bound check."""
+    if tile.sparse:
+        a_codes, b_codes = stored_products(tile)
+        a = fm.decode_elements(tile.fmt_a, a_codes) * np.repeat(fm.decode_scales(tile.a_scales), fm.MX_BLOCK)
+        b = fm.decode_elements(tile.fmt_b, b_codes) * np.repeat(fm.decode_scales(tile.b_scales), fm.MX_BLOCK)
+        return a[None], b[None]
     if tile.depthwise:
         a = fm.decode_elements(tile.fmt_a, tile.a_codes.reshape(-1, DW_LANES)[:, column])
         b = fm.decode_elements(tile.fmt_b, tile.b_codes.reshape(-1, DW_LANES)[:, column])
@@ -173,8 +187,17 @@ def pack(fmt, codes):
     return word
 
 
+def random_bits(rng, width):
+    value = 0
+    for _ in range((width + 31) // 32):
+        value = (value << 32) | int(rng.integers(0, 1 << 32))
+    return value & ((1 << width) - 1)
+
+
 def tile_steps(tile, rng):
     """Blocks of a tile, each a list of step dictionaries."""
+    if tile.sparse:
+        return sparse_tile_steps(tile, rng)
     blocks = []
     steps = tile.steps_per_block()
     size = tile.block_size()
@@ -201,11 +224,155 @@ def tile_steps(tile, rng):
                     b_elems=pack(tile.fmt_b, tile.b_codes[start : start + per_step]),
                     a_scale=int(tile.a_scales[block]),
                     b_scale=int(tile.b_scales[block]),
+                    # A dense step must ignore these
+                    step_sparse=0,
+                    a_elems_hi=random_bits(rng, 128),
+                    a_special=random_bits(rng, 32),
+                    b_index=random_bits(rng, 32),
                 )
             )
         blocks.append(block_steps)
     return blocks
 
+
+# Sparse tiles: a_codes hold 32 positions per block, b_codes the 16 stored
+# values per block and b_index the index of each stored value
+
+SPARSE_VALUES = 16
+GROUP = 4
+
+
+def sparse_pairs():
+    return [pair for pair in legal_pairs() if pair[0] != fm.FMT_BF16]
+
+
+def sparse_indices(rng, groups, equal_chance):
+    """Two indices per group, different unless drawn equal at equal_chance."""
+    index = np.zeros(2 * groups, dtype=np.int64)
+    for group in range(groups):
+        if rng.random() < equal_chance:
+            index[2 * group : 2 * group + 2] = rng.integers(0, GROUP)
+        else:
+            index[2 * group : 2 * group + 2] = rng.choice(GROUP, size=2, replace=False)
+    return index
+
+
+def make_sparse_tile(rng, fmt_a, fmt_b, blocks, init=None, equal_chance=0.0, label=""):
+    a_codes = random_codes(rng, fmt_a, blocks * fm.MX_BLOCK)
+    b_codes = random_codes(rng, fmt_b, blocks * SPARSE_VALUES)
+    b_index = sparse_indices(rng, blocks * SPARSE_VALUES // 2, equal_chance)
+    a_scales = random_scales(rng, blocks)
+    b_scales = random_scales(rng, blocks)
+    return Tile(fmt_a, fmt_b, a_codes, b_codes, a_scales, b_scales, init, label=label, b_index=b_index)
+
+
+def selected_positions(tile):
+    """A position of every stored value."""
+    value = np.arange(len(tile.b_index))
+    block = value // SPARSE_VALUES
+    group = (value % SPARSE_VALUES) // 2
+    return block * fm.MX_BLOCK + GROUP * group + tile.b_index
+
+
+def distinct_indices(tile):
+    return bool(np.all(tile.b_index[0::2] != tile.b_index[1::2]))
+
+
+def decompressed(tile):
+    """Dense B that holds every stored value at its position and +0 elsewhere."""
+    dense = np.zeros(len(tile.a_codes), dtype=np.int64)
+    dense[selected_positions(tile)] = tile.b_codes
+    return dense
+
+
+def stored_products(tile):
+    """Operands of the stored products as dense blocks: 16 products, then 16 of +0 x +0."""
+    blocks = tile.blocks()
+    a_codes = np.zeros((blocks, fm.MX_BLOCK), dtype=np.int64)
+    b_codes = np.zeros((blocks, fm.MX_BLOCK), dtype=np.int64)
+    a_codes[:, :SPARSE_VALUES] = tile.a_codes[selected_positions(tile)].reshape(blocks, SPARSE_VALUES)
+    b_codes[:, :SPARSE_VALUES] = tile.b_codes.reshape(blocks, SPARSE_VALUES)
+    return a_codes.reshape(-1), b_codes.reshape(-1)
+
+
+def unselected_special(tile):
+    """Blocks with a NaN or Inf A element at a position that no stored value selects."""
+    special = np.array([int(code) in set(special_codes(tile.fmt_a)) for code in tile.a_codes])
+    unselected = np.ones(len(tile.a_codes), dtype=bool)
+    unselected[selected_positions(tile)] = False
+    return (special & unselected).reshape(tile.blocks(), fm.MX_BLOCK).any(axis=-1)
+
+
+def sparse_expected(tile):
+    """The block-sum rules over the stored products, from the model's dense block value of
+    those products with zero products added, and NaN for a special element at an unselected
+    position. With different indices in every group this must equal the model's dense result
+    on the decompressed B, which is checked here as well."""
+    a_codes, b_codes = stored_products(tile)
+    values = pe_model.block_values(tile.fmt_a, tile.fmt_b, a_codes[None], b_codes[None],
+                                   tile.a_scales[None], tile.b_scales[None])
+    values = np.where(unselected_special(tile)[None], np.nan, values)
+    bits, phases = pe_model.accumulate(values, tile.init)
+    want = (int(bits[0]), int(phases[0][0]), int(phases[0][1]))
+    if distinct_indices(tile):
+        dense = pe_model.dot(tile.fmt_a, tile.fmt_b, tile.a_codes[None], decompressed(tile)[None],
+                             tile.a_scales[None], tile.b_scales[None], tile.init)
+        dense_want = (int(dense.bits[0]), int(dense.phases[0][0]), int(dense.phases[0][1]))
+        assert want == dense_want, f"{tile.label}: stored products {want}, decompressed B {dense_want}"
+    return want
+
+
+def dense_twin(tile, label):
+    """The dense tile of the decompressed B."""
+    return Tile(tile.fmt_a, tile.fmt_b, tile.a_codes.copy(), decompressed(tile), tile.a_scales,
+                tile.b_scales, tile.init, label=label)
+
+
+def sparse_tile_steps(tile, rng):
+    """One step per block for MX floating-point pairs, four for MXINT8."""
+    blocks = []
+    pair_2x2 = tile.fmt_a == fm.FMT_E2M1 and tile.fmt_b == fm.FMT_E2M1
+    bad = set(special_codes(tile.fmt_a))
+    steps = tile.steps_per_block()
+    positions = fm.MX_BLOCK // steps
+    values = SPARSE_VALUES // steps
+    half = positions // 2
+    for block in range(tile.blocks()):
+        block_steps = []
+        for index in range(steps):
+            a = tile.a_codes[block * fm.MX_BLOCK + index * positions :][:positions]
+            stored = tile.b_codes[block * SPARSE_VALUES + index * values :][:values]
+            chosen = tile.b_index[block * SPARSE_VALUES + index * values :][:values]
+            if pair_2x2:
+                a_elems, a_elems_hi = pack(tile.fmt_a, a), random_bits(rng, 128)
+            else:
+                a_elems, a_elems_hi = pack(tile.fmt_a, a[:half]), pack(tile.fmt_a, a[half:])
+            first = index == 0
+            last = index == steps - 1
+            tile_first = first and block == 0
+            block_steps.append(
+                dict(
+                    step_valid=1,
+                    step_fmt_a=tile.fmt_a,
+                    step_fmt_b=tile.fmt_b,
+                    step_depthwise=0,
+                    step_acc_load=int(tile.init is not None) if tile_first else int(rng.random() < 0.5),
+                    step_block_first=int(first),
+                    step_block_last=int(last),
+                    step_tile_first=int(tile_first),
+                    step_tile_last=int(last and block == tile.blocks() - 1),
+                    step_sparse=1,
+                    a_elems=a_elems,
+                    a_elems_hi=a_elems_hi,
+                    a_special=sum(1 << p for p, code in enumerate(a) if int(code) in bad),
+                    a_scale=int(tile.a_scales[block]),
+                    b_elems=pack(tile.fmt_b, stored),
+                    b_index=sum(int(i) << (2 * k) for k, i in enumerate(chosen)),
+                    b_scale=int(tile.b_scales[block]),
+                )
+            )
+        blocks.append(block_steps)
+    return blocks
 
 def bubble(rng):
     """An invalid step with random fields, which the PE must ignore."""
@@ -223,6 +390,10 @@ def bubble(rng):
         b_elems=rng.getrandbits(128),
         a_scale=rng.getrandbits(8),
         b_scale=rng.getrandbits(8),
+        step_sparse=rng.getrandbits(1),
+        a_elems_hi=rng.getrandbits(128),
+        a_special=rng.getrandbits(32),
+        b_index=rng.getrandbits(32),
     )
 
 
@@ -319,7 +490,7 @@ class PeBench:
 
             # Check that B reached the PE below through one register
             if self.last_b is not None:
-                got_b = (int(dut.b_s0_elems.value), int(dut.b_s0_scale.value))
+                got_b = (int(dut.b_s0_elems.value), int(dut.b_s0_scale.value), int(dut.b_s0_index.value))
                 if got_b != self.last_b:
                     errors.append(f"cycle {cycle}: B for the PE below is stale or wrong")
 
@@ -367,7 +538,7 @@ class PeBench:
                 if step["step_valid"] and step["step_tile_last"]:
                     last_step_cycle[current] = cycle
                 if step["step_valid"]:
-                    self.last_b = (step["b_elems"], step["b_scale"])
+                    self.last_b = (step["b_elems"], step["b_scale"], step["b_index"])
             self.drive(step if step is not None else bubble(self.rng))
             idle = 0 if step is not None else idle + 1
             assert idle < 200, "no result for 200 cycles"
@@ -844,3 +1015,96 @@ async def test_reset_mid_traffic(dut):
         tiles = [make_tile(rng, fm.FMT_E2M1, fm.FMT_E2M1, 2, init=init, label="after reset"),
                  make_tile(rng, fm.FMT_E3M2, fm.FMT_E2M3, 2, label="after reset")]
         await check_tiles(bench, tiles, at_falling_edge=True)
+
+
+@cocotb.test()
+async def test_sparse_pairs(dut):
+    """Sparse steps with different indices in every group, in every sparse pair, equal the
+    model's dense result on the decompressed B."""
+    bench = PeBench(dut, 14)
+    await bench.start()
+    rng = np.random.default_rng(14)
+    tiles = []
+    for fmt_a, fmt_b in sparse_pairs():
+        for _ in range(2):
+            init = random_init(rng) if rng.random() < 0.3 else None
+            tiles.append(make_sparse_tile(rng, fmt_a, fmt_b, int(rng.integers(1, 5)), init,
+                                          label=f"sparse {pair_label(fmt_a, fmt_b)}"))
+    await check_tiles(bench, tiles)
+
+
+@cocotb.test()
+async def test_sparse_equal_indices(dut):
+    """Sparse steps whose groups often name one position twice. No dense B gives these, so
+    the expected value is the model's block value of the stored products."""
+    bench = PeBench(dut, 15)
+    await bench.start()
+    rng = np.random.default_rng(15)
+    tiles = []
+    for fmt_a, fmt_b in sparse_pairs():
+        tiles.append(make_sparse_tile(rng, fmt_a, fmt_b, 3, equal_chance=0.5,
+                                      label=f"sparse equal {pair_label(fmt_a, fmt_b)}"))
+    await check_tiles(bench, tiles)
+
+
+@cocotb.test()
+async def test_sparse_special_values(dut):
+    """NaN and Inf A elements at selected and unselected positions, Inf stored values,
+    NaN scales, with different and with equal indices."""
+    bench = PeBench(dut, 16)
+    await bench.start()
+    rng = np.random.default_rng(16)
+    tiles = []
+    kinds = ("unselected", "selected", "stored_inf", "scale_nan")
+    for fmt_a in (fm.FMT_E5M2, fm.FMT_E4M3):
+        for fmt_b in (fm.FMT_E5M2, fm.FMT_E4M3, fm.FMT_E3M2, fm.FMT_E2M3, fm.FMT_E2M1):
+            for kind in kinds:
+                for equal in (0.0, 0.5):
+                    tile = make_sparse_tile(rng, fmt_a, fmt_b, 3, equal_chance=equal,
+                                            label=f"sparse {pair_label(fmt_a, fmt_b)} {kind} equal {equal}")
+                    block = int(rng.integers(0, 3))
+                    chosen = selected_positions(tile)
+                    free = sorted(set(range(block * fm.MX_BLOCK, (block + 1) * fm.MX_BLOCK)) - set(chosen))
+                    codes = special_codes(fmt_a)
+                    if kind == "unselected":
+                        tile.a_codes[free[int(rng.integers(0, len(free)))]] = codes[int(rng.integers(0, len(codes)))]
+                    elif kind == "selected":
+                        value = block * SPARSE_VALUES + int(rng.integers(0, SPARSE_VALUES))
+                        tile.a_codes[chosen[value]] = codes[int(rng.integers(0, len(codes)))]
+                    elif kind == "stored_inf" and fmt_b == fm.FMT_E5M2:
+                        value = block * SPARSE_VALUES + int(rng.integers(0, SPARSE_VALUES))
+                        tile.b_codes[value] = 0x7C if rng.random() < 0.5 else 0xFC
+                        if rng.random() < 0.5:
+                            tile.a_codes[chosen[value]] = 0
+                    elif kind == "scale_nan":
+                        (tile.a_scales if rng.random() < 0.5 else tile.b_scales)[block] = 0xFF
+                    tiles.append(tile)
+    await check_tiles(bench, tiles)
+
+
+@cocotb.test()
+async def test_sparse_interleaved(dut):
+    """Sparse tiles, their dense twins on the decompressed B, other dense tiles and depthwise
+    tiles back to back with no gap."""
+    bench = PeBench(dut, 17)
+    await bench.start()
+    rng = np.random.default_rng(17)
+    pairs = sparse_pairs()
+    tiles = []
+    for index in range(60):
+        fmt_a, fmt_b = pairs[int(rng.integers(0, len(pairs)))]
+        init = random_init(rng) if rng.random() < 0.3 else None
+        choice = rng.random()
+        if choice < 0.2:
+            fmt = dw_formats()[int(rng.integers(0, len(dw_formats())))]
+            tiles.append(make_dw_tile(rng, fmt, int(rng.integers(1, 3)), label=f"DW {NAMES[fmt]}"))
+        elif choice < 0.4:
+            tiles.append(make_tile(rng, fmt_a, fmt_b, int(rng.integers(1, 3)), init, label=pair_label(fmt_a, fmt_b)))
+        else:
+            equal = 0.3 if rng.random() < 0.3 else 0.0
+            tile = make_sparse_tile(rng, fmt_a, fmt_b, int(rng.integers(1, 4)), init, equal_chance=equal,
+                                    label=f"sparse {pair_label(fmt_a, fmt_b)}")
+            tiles.append(tile)
+            if distinct_indices(tile):
+                tiles.append(dense_twin(tile, f"dense twin {pair_label(fmt_a, fmt_b)}"))
+    await check_tiles(bench, tiles, column=5, gap_chance=0.0)
