@@ -40,16 +40,21 @@ package dv_pkg;
   localparam int unsigned SPM_WORD_BYTES = SPM_WORD_W / 8;
   localparam int unsigned SPM_WADDR_W = SPM_ADDR_W - 5;
 
-  // Scratchpad port numbering
+  // Scratchpad port numbering. Operand ports come first, then engine
+  // ports, then DMA ports, because the bank arbiter takes each class as one
+  // range of port numbers.
   localparam int unsigned SPM_PORT_A0 = 0;
-  localparam int unsigned SPM_PORT_B0 = 16;
-  localparam int unsigned SPM_PORT_RELOAD = 24;
-  localparam int unsigned SPM_PORT_DRAIN = 25;
-  localparam int unsigned SPM_PORT_VQ_RD0 = 26;
-  localparam int unsigned SPM_PORT_VQ_WR0 = 30;
-  localparam int unsigned SPM_PORT_DMA_RD0 = 32;
-  localparam int unsigned SPM_PORT_DMA_WR0 = 34;
-  localparam int unsigned SPM_PORTS = 36;
+  localparam int unsigned SPM_PORT_A_SECOND0 = 16;
+  localparam int unsigned SPM_PORT_B0 = 32;
+  localparam int unsigned SPM_PORT_RELOAD = 40;
+  localparam int unsigned SPM_PORT_RELOAD_SECOND = 41;
+  localparam int unsigned SPM_PORT_DRAIN = 42;
+  localparam int unsigned SPM_PORT_DRAIN_SECOND = 43;
+  localparam int unsigned SPM_PORT_VQ_RD0 = 44;
+  localparam int unsigned SPM_PORT_VQ_WR0 = 48;
+  localparam int unsigned SPM_PORT_DMA_RD0 = 50;
+  localparam int unsigned SPM_PORT_DMA_WR0 = 52;
+  localparam int unsigned SPM_PORTS = 54;
 
   // Scratchpad arbitration classes
   typedef enum logic [1:0] {
@@ -72,6 +77,18 @@ package dv_pkg;
     logic [SPM_WORD_W-1:0] rdata;
     logic [1:0]            wdone;
   } dv_spm_rsp_t;
+
+  // Bank of a word address at bank_width bank bits. The second XOR term
+  // moves every other 1 KiB row to the other half of the banks, so that
+  // lanes reading rows 1 KiB apart at one offset meet in both halves.
+  function automatic logic [SPM_WADDR_W-1:0] spm_bank_of(logic [SPM_WADDR_W-1:0] addr,
+                                                         int unsigned bank_width);
+    logic [SPM_WADDR_W-1:0] low_mask;
+    logic [SPM_WADDR_W-1:0] high;
+    low_mask = (SPM_WADDR_W'(1) << bank_width) - 1'b1;
+    high = (addr >> bank_width) & low_mask;
+    return (addr & low_mask) ^ high ^ (SPM_WADDR_W'(high[0]) << (bank_width - 1));
+  endfunction
 
   // Element and result formats
   typedef enum logic [3:0] {
@@ -234,13 +251,15 @@ package dv_pkg;
     logic [SPM_ADDR_W-1:0] out_pitch;
     logic [11:0]    reserved_b_pitch;
     logic [SPM_ADDR_W-1:0] b_pitch;
-    logic [11:0]    reserved_a_pitch;
+    logic [3:0]     reserved_idx_pitch;
+    logic [7:0]     idx_pitch_hi;
     logic [SPM_ADDR_W-1:0] a_pitch;
-    logic [11:0]    reserved_out;
+    logic [11:0]    idx_pitch_lo;
     logic [SPM_ADDR_W-1:0] out_addr;
-    logic [11:0]    reserved_b_scale;
+    logic [3:0]     reserved_idx_addr;
+    logic [7:0]     idx_addr_hi;
     logic [SPM_ADDR_W-1:0] b_scale_addr;
-    logic [11:0]    reserved_b;
+    logic [11:0]    idx_addr_lo;
     logic [SPM_ADDR_W-1:0] b_addr;
     logic [11:0]    reserved_a_scale;
     logic [SPM_ADDR_W-1:0] a_scale_addr;
@@ -254,7 +273,8 @@ package dv_pkg;
     logic           trans_b;
     logic           trans_a;
     logic [3:0]     panel;
-    logic [1:0]     reserved_out_kind;
+    logic           reserved_out_kind;
+    logic           sparse;
     dv_out_e        out_kind;
     dv_acc_e        acc;
     dv_fmt_e        fmt_b;
@@ -273,13 +293,15 @@ package dv_pkg;
     logic [SPM_ADDR_W-1:0] pixel_pitch;
     logic [11:0]    reserved_out;
     logic [SPM_ADDR_W-1:0] out_addr;
-    logic [11:0]    reserved_w_scale;
+    logic [3:0]     reserved_idx_pitch;
+    logic [7:0]     idx_pitch_hi;
     logic [SPM_ADDR_W-1:0] w_scale_addr;
-    logic [11:0]    reserved_w;
+    logic [11:0]    idx_pitch_lo;
     logic [SPM_ADDR_W-1:0] w_addr;
-    logic [11:0]    reserved_ifm_scale;
+    logic [3:0]     reserved_idx_addr;
+    logic [7:0]     idx_addr_hi;
     logic [SPM_ADDR_W-1:0] ifm_scale_addr;
-    logic [11:0]    reserved_ifm;
+    logic [11:0]    idx_addr_lo;
     logic [SPM_ADDR_W-1:0] ifm_addr;
     logic [15:0]    out_w;
     logic [15:0]    out_h;
@@ -298,7 +320,8 @@ package dv_pkg;
     logic [2:0]     kernel_h_m1;
     logic [15:0]    ifm_scale_pitch;
     logic [3:0]     reserved_panel;
-    logic [1:0]     reserved_out_kind;
+    logic           reserved_out_kind;
+    logic           sparse;
     dv_out_e        out_kind;
     dv_acc_e        acc;
     dv_fmt_e        fmt_b;
@@ -500,8 +523,8 @@ package dv_pkg;
     logic [7:0]   scale;
   } dv_lane_step_t;
 
-  // A elements of a sparse K-step beyond those of its first dense step, and
-  // a NaN or Inf flag per A position of the step
+  // Sparse extension of an A row step: the second dense step's elements and
+  // one NaN or Inf flag per A position, both 0 in dense steps
   typedef struct packed {
     logic [127:0] elems_hi;
     logic [31:0]  special;
