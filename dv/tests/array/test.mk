@@ -49,7 +49,7 @@ $(eval $(call array_test,array_out_mem_overlap,out_mem_overlap,34))
 array_out_mem_overlap_PARAMS := TRAINING=1
 
 # The same engine at 4 by 2 PEs
-$(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm,18))
+$(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm|drain_port_order,18))
 array_small_PARAMS := ROWS=4 COLS=2
 array_small_TIMEOUT := 900
 
