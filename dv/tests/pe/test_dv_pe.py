@@ -1050,7 +1050,8 @@ async def test_sparse_equal_indices(dut):
 @cocotb.test()
 async def test_sparse_special_values(dut):
     """NaN and Inf A elements at selected and unselected positions, Inf stored values,
-    NaN scales, with different and with equal indices."""
+    NaN scales, with different and with equal indices. A tile with different indices is
+    followed by its dense twin on the decompressed B, so both paths meet the same values."""
     bench = PeBench(dut, 16)
     await bench.start()
     rng = np.random.default_rng(16)
@@ -1079,6 +1080,8 @@ async def test_sparse_special_values(dut):
                     elif kind == "scale_nan":
                         (tile.a_scales if rng.random() < 0.5 else tile.b_scales)[block] = 0xFF
                     tiles.append(tile)
+                    if distinct_indices(tile):
+                        tiles.append(dense_twin(tile, f"dense twin {tile.label}"))
     await check_tiles(bench, tiles)
 
 
