@@ -12,12 +12,8 @@ module dv_array_grid
     input  dv_step_ctl_t  [ROWS-1:0]                 skew_grid_ctl,
     input  dv_lane_step_t [ROWS-1:0]                 skew_grid_a,
     input  dv_lane_step_t [COLS-1:0]                 issue_grid_b,
-    // The PEs take the sparse A extension and the B indices once they have
-    // ports for them
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dv_a_ext_t     [ROWS-1:0]                 skew_grid_a_ext,
     input  logic          [COLS-1:0][    31:0]       issue_grid_b_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [ROWS-1:0]                 reload_grid_valid,
     input  logic          [COLS-1:0][    31:0]       reload_grid_data,
     output logic          [ROWS-1:0]                 grid_drain_done,
@@ -27,16 +23,19 @@ module dv_array_grid
 
   // The bottom row passes B nowhere
   /* verilator lint_off UNUSEDSIGNAL */
-  dv_lane_step_t [  ROWS:0][COLS-1:0] pe_b;
+  dv_lane_step_t [  ROWS:0][COLS-1:0]       pe_b;
+  logic          [  ROWS:0][COLS-1:0][31:0] pe_b_index;
   /* verilator lint_on UNUSEDSIGNAL */
   // Every PE of a row finishes together, so column 0 speaks for the row
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ROWS-1:0][COLS-1:0] pe_done;
+  logic          [ROWS-1:0][COLS-1:0]       pe_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pe_b[0] = issue_grid_b;
+  assign pe_b_index[0] = issue_grid_b_index;
 
-  // B moves down one PE per cycle, A and the markers reach a whole row
+  // B and its indices move down one PE per cycle, A with its extension and
+  // the markers reach a whole row
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
       dv_pe #(
@@ -47,8 +46,11 @@ module dv_array_grid
           .pe_col               (3'(c)),
           .array_pe_ctl         (skew_grid_ctl[r]),
           .array_pe_a           (skew_grid_a[r]),
+          .array_pe_a_ext       (skew_grid_a_ext[r]),
           .array_pe_b           (pe_b[r][c]),
+          .array_pe_b_index     (pe_b_index[r][c]),
           .pe_array_b_s0        (pe_b[r+1][c]),
+          .pe_array_b_index_s0  (pe_b_index[r+1][c]),
           .pe_array_done_valid  (pe_done[r][c]),
           .pe_array_phase0      (grid_drain_phase0[r][c]),
           .pe_array_phase1      (grid_drain_phase1[r][c]),

@@ -523,8 +523,8 @@ package dv_pkg;
     logic [7:0]   scale;
   } dv_lane_step_t;
 
-  // Sparse extension of an A row step: the second dense step's elements and
-  // one NaN or Inf flag per A position, both 0 in dense steps
+  // A elements of a sparse K-step beyond those of its first dense step, and
+  // a NaN or Inf flag per A position of the step
   typedef struct packed {
     logic [127:0] elems_hi;
     logic [31:0]  special;
