@@ -64,7 +64,8 @@ its own FIFO of 8 words, and the lane takes the words of a row alternately
 from the two FIFOs, so the blocks leave the lane in row order. The ports
 issue independently, so a stall on one port holds back only that port's
 reads until its FIFO is full. A B lane reads its words and scales through
-its one port, with a FIFO of 12 words.
+its one port, with a FIFO of 12 words, and for a sparse descriptor also its
+index words, with a FIFO of 4.
 
 Sparse operands
 ~~~~~~~~~~~~~~~
@@ -555,6 +556,26 @@ eight tiles measured 90% busy at 24 K-steps per tile, 97% at 26 and 100%
 from 28, with ``acc=zero`` and with ``acc=load``, and 16 cycles for every
 tile's drain.
 
+A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
+covers one block per cycle and a sparse MXINT8 GEMM one block every four.
+The testbench measured sparse GEMMs of 32 by 16 outputs (four tiles) with A
+rows at their natural pitch, 1 KiB for E4M3 at K = 1,024, against the
+scratchpad model above and against a model of the 32 banks with the
+scratchpad's address map, two-entry queues on the operand ports, one
+round-robin grant per bank and cycle, and reads answered 5 cycles after
+their grant. MACs are counted as the dense GEMM on the decompressed B
+would count them.
+
+=============== ====== =========== ============ ============ ============
+Format pair     K      K-steps     Model        Busy cycles  MACs per
+                       per tile                 of the array cycle
+=============== ====== =========== ============ ============ ============
+E4M3 x E4M3     1,024  32          Ideal        100%         2,834
+E4M3 x E4M3     1,024  32          Banks        96.2%        2,583
+MXINT8 x MXINT8 512    64          Ideal        100%         846
+MXINT8 x MXINT8 512    64          Banks        100%         819
+=============== ====== =========== ============ ============ ============
+
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
 per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
@@ -583,7 +604,7 @@ A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
 Both transposed     20% stalls     100%         486            100%
-Both transposed     Banks          100%         487            100%
+Both transposed     Banks          100%         488            100%
 =================== ============== ============ ============== ============
 
 The untransposed GEMM gave 489, 487 and 488 MACs per cycle from issue to

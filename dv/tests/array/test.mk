@@ -94,7 +94,12 @@ array_out_mem_writer_MODULE := test_array_writer
 array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1
 array_out_mem_writer_TIMEOUT := 900
 
-# Sparse operand streams at the grid boundary against the compressed layout
-$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate,37))
+# Sparse GEMM and CONV: the K-steps at the grid boundary against the
+# compressed layout, and the results against the model's dense result
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort,37))
 array_sparse_streams_MODULE := test_array_sparse
 array_sparse_streams_TIMEOUT := 900
+$(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_streams|sparse_abort,38))
+array_sparse_small_MODULE := test_array_sparse
+array_sparse_small_PARAMS := ROWS=4 COLS=2
+array_sparse_small_TIMEOUT := 900

@@ -5,9 +5,21 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from array_env import Allocator, ConvCase, Engine, GemmCase, place_conv, place_gemm, random_codes, steps_per_block
+from array_env import (
+    Allocator,
+    ConvCase,
+    Engine,
+    GemmCase,
+    expected_c,
+    expected_from_codes,
+    place_conv,
+    place_gemm,
+    random_codes,
+    read_c,
+    steps_per_block,
+)
 from model import formats as fm
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -28,12 +40,33 @@ def compressed_bytes(fmt):
     return 16 * fm.element_bits(fmt) // 8
 
 
-def compress(rng, fmt, rows, blocks):
-    """Stored values and index words of 2:4-sparse rows, with random indices
-    (equal ones included) and finite values."""
+def compress(rng, fmt, rows, blocks, distinct):
+    """Stored values and index words of 2:4-sparse rows with finite values.
+    With distinct set, the two indices of a group differ, as a compressor
+    makes them from a 2:4-sparse dense row; otherwise they are random, equal
+    ones included."""
     values = random_codes(rng, fmt, (rows, blocks * 16))
-    index_words = rng.integers(0, 1 << 32, size=(rows, blocks), dtype=np.uint64)
+    if not distinct:
+        return values, rng.integers(0, 1 << 32, size=(rows, blocks), dtype=np.uint64)
+    pairs = [(a, b) for a in range(4) for b in range(4) if a != b]
+    picks = rng.integers(0, len(pairs), size=(rows, blocks, 8))
+    index_words = np.zeros((rows, blocks), dtype=np.uint64)
+    for group in range(8):
+        for row in range(rows):
+            for block in range(blocks):
+                first, second = pairs[picks[row, block, group]]
+                index_words[row, block] |= np.uint64((first | second << 2) << (4 * group))
     return values, index_words
+
+
+def decompress(values, index_words, blocks):
+    """Dense rows of element codes that the stored values and indices stand for."""
+    dense = np.zeros((values.shape[0], 32 * blocks), dtype=values.dtype)
+    for row in range(values.shape[0]):
+        for block in range(blocks):
+            for slot in range(16):
+                dense[row, value_position(block, slot, int(index_words[row, block]))] = values[row, 16 * block + slot]
+    return dense
 
 
 def value_position(block, slot, index_word):
@@ -179,7 +212,7 @@ def zero_past(values, index_words, blocks, fmt, limit_of):
     return kept
 
 
-def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1):
+def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1, distinct=True):
     """Place a GEMM with dense A and compressed B, and return its descriptor
     and the expected stream of every tile in walk order. Each pitch is the
     row's length plus slack words."""
@@ -193,7 +226,7 @@ def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1):
         low = 0x7F if fmt_a == fm.FMT_E4M3 else 0x7C | rng.integers(0, 4, size=count)
         a_codes[picks] = low | (rng.integers(0, 2, size=count) << 7)
     a_scales = rng.integers(118, 136, size=(m, blocks), dtype=np.uint32)
-    values, index_words = compress(rng, fmt_b, n, blocks)
+    values, index_words = compress(rng, fmt_b, n, blocks, distinct)
     b_scales = rng.integers(118, 136, size=(n, blocks), dtype=np.uint32)
 
     row_bytes = 32 * (-(-blocks * fm.element_bits(fmt_a) * 4 // 32))
@@ -248,7 +281,13 @@ def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1):
                 c = min(col, n - 1)
                 b_cols.append((kept[c].reshape(blocks, 16), index_words[c], b_scales[c], col < n))
             tiles.append(expected_steps(fmt_a, fmt_b, a_rows, b_cols, blocks))
-    return descriptor, tiles
+
+    # The dense GEMM on the decompressed B gives the results
+    case.a_codes = a_codes
+    case.a_scales = a_scales
+    case.b_codes = decompress(kept, index_words, blocks) if distinct else None
+    case.b_scales = b_scales
+    return descriptor, tiles, case
 
 
 def sparse_conv(spm, alloc, rng, case):
@@ -257,7 +296,7 @@ def sparse_conv(spm, alloc, rng, case):
     gemm = place_conv(spm, case, alloc, rng)
     cb = case.cblocks
     blocks = case.taps * cb
-    values, index_words = compress(rng, case.fmt_b, case.c_out, blocks)
+    values, index_words = compress(rng, case.fmt_b, case.c_out, blocks, True)
     w_scales = rng.integers(118, 136, size=(case.c_out, blocks), dtype=np.uint32)
     row_bytes = 32 * (-(-blocks * compressed_bytes(case.fmt_b) // 32))
     case.w_pitch = row_bytes + 32
@@ -311,7 +350,11 @@ def sparse_conv(spm, alloc, rng, case):
                 c = min(col, case.n - 1)
                 b_cols.append((kept[c].reshape(blocks, 16), index_words[c], w_scales[c], col < case.n))
             tiles.append(expected_steps(case.fmt_a, case.fmt_b, a_rows, b_cols, blocks))
-    return descriptor, tiles
+
+    # The dense GEMM on the decompressed weights gives the results
+    gemm.b_codes = decompress(kept, index_words, blocks)
+    gemm.b_scales = w_scales
+    return descriptor, tiles, gemm
 
 
 
@@ -322,11 +365,11 @@ async def run_streams(dut, engine, jobs, label):
     cocotb.start_soon(monitor.run())
     first = len(engine.done)
     dut._log.info("%s: issuing %d descriptors", label, len(jobs))
-    for index, (descriptor, _) in enumerate(jobs):
+    for index, (descriptor, _, _) in enumerate(jobs):
         await engine.issue(first + index, descriptor)
     await engine.wait_done(first + len(jobs), 400000)
     await engine.wait_idle(400)
-    want = [tile for _, tiles in jobs for tile in tiles]
+    want = [tile for _, tiles, _ in jobs for tile in tiles]
     assert len(monitor.tiles) == len(want), f"{label}: {len(monitor.tiles)} tiles, expected {len(want)}"
     for number, ((sparse, got), expected) in enumerate(zip(monitor.tiles, want)):
         if isinstance(expected, int):
@@ -340,14 +383,30 @@ async def run_streams(dut, engine, jobs, label):
     dut._log.info("%s: %d tiles, %d K-steps match the compressed layout", label, len(want),
                   sum(len(tile) for tile in want if not isinstance(tile, int)))
 
+    # Results against the model's dense GEMM on the decompressed B
+    checked = 0
+    for number, (_, _, case) in enumerate(jobs):
+        if case is None or case.b_codes is None:
+            continue
+        expected = case.expected if hasattr(case, "expected") else expected_from_codes(case)
+        got = read_c(engine.spm, case)
+        bad = np.argwhere(got != expected)
+        if bad.size:
+            row, col = bad[0]
+            raise AssertionError(f"{label} job {number}: {len(bad)} of {case.m * case.n} results differ, first "
+                                 f"C[{row}][{col}] = {got[row, col]:#010x}, expected {expected[row, col]:#010x}")
+        checked += case.m * case.n
+    dut._log.info("%s: %d results match the model's dense result on the decompressed B", label, checked)
+
 
 def dense_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k):
     """Place a dense GEMM and return its descriptor and each tile's K-step count."""
     case = GemmCase(fmt_a, fmt_b, m, n, k)
     place_gemm(spm, case, alloc, rng)
+    case.expected = expected_c(spm, case)
     rows, cols = ROWS_COLS
     tiles = -(-m // rows) * -(-n // cols)
-    return case.descriptor(), [case.blocks * steps_per_block(fmt_a, fmt_b)] * tiles
+    return case.descriptor(), [case.blocks * steps_per_block(fmt_a, fmt_b)] * tiles, case
 
 
 async def start(dut, seed):
@@ -376,7 +435,7 @@ async def sparse_gemm_streams(dut):
         k = (70, 96, 33, 129, 64, 45, 250)[index]
         m = rows + 1 + index % 3
         n = cols + 1 + index % 4
-        jobs.append(sparse_gemm(engine.spm, alloc, rng, fmt_a, fmt_b, m, n, k))
+        jobs.append(sparse_gemm(engine.spm, alloc, rng, fmt_a, fmt_b, m, n, k, distinct=index != 2))
         # Dense descriptors between sparse ones change the mode between tiles
         if index % 3 == 1:
             jobs.append(dense_gemm(engine.spm, alloc, rng, fmt_a, fmt_b, m, n, k))
@@ -413,7 +472,7 @@ async def measure_sparse(dut, engine, fmt, k, banks, label):
     engine.spm.read_jitter = engine.spm.write_jitter = 0
     engine.spm.banks = banks
     rng = np.random.default_rng(SEED + k)
-    descriptor, tiles = sparse_gemm(engine.spm, Allocator(), rng, fmt, fmt, 2 * rows, 2 * cols, k, slack=0)
+    descriptor, tiles, _ = sparse_gemm(engine.spm, Allocator(), rng, fmt, fmt, 2 * rows, 2 * cols, k, slack=0)
     engine.steps = 0
     engine.first_step = None
     start = engine.cycle
@@ -444,3 +503,31 @@ async def sparse_rate(dut):
             results.append((fmt, label, await measure_sparse(dut, engine, fmt, k, banks, label)))
     for fmt, label, busy in results:
         assert busy >= SPARSE_TARGETS[fmt], f"{label}: busy {busy:.3f} of the sparse peak"
+
+
+@cocotb.test()
+async def sparse_abort(dut):
+    """Abort a sparse GEMM while its values, indices and scales are in
+    flight, then run sparse GEMMs cleanly."""
+    engine = await start(dut, SEED + 3)
+    rng = np.random.default_rng(SEED + 3)
+    alloc = Allocator()
+    rows, cols = ROWS_COLS
+    descriptor, _, _ = sparse_gemm(engine.spm, alloc, rng, fm.FMT_E4M3, fm.FMT_E3M2, 4 * rows, 4 * cols, 512)
+    await engine.issue(0, descriptor)
+    await ClockCycles(dut.clk, 120)
+    assert engine.steps > 0, "abort came before the first K-step"
+    dut.abort.value = 1
+    await RisingEdge(dut.clk)
+    await engine.wait_idle(5000)
+    await ClockCycles(dut.clk, 5)
+    await ReadOnly()
+    assert int(dut.idle.value) == 1, "idle dropped while abort is held"
+    assert len(engine.done) == 0, "done reported for an aborted GEMM"
+    await RisingEdge(dut.clk)
+    dut.abort.value = 0
+    dut._log.info("sparse abort: engine idle with the abort held")
+
+    jobs = [sparse_gemm(engine.spm, alloc, rng, fm.FMT_MXINT8, fm.FMT_MXINT8, rows + 3, cols + 2, 77),
+            sparse_gemm(engine.spm, alloc, rng, fm.FMT_E2M3, fm.FMT_E2M1, rows, cols + 1, 100)]
+    await run_streams(dut, engine, jobs, "after abort")
