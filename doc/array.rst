@@ -576,6 +576,11 @@ MXINT8 x MXINT8 512    64          Ideal        100%         846
 MXINT8 x MXINT8 512    64          Banks        100%         819
 =============== ====== =========== ============ ============ ============
 
+A sparse CONV tile has half the K-steps of the dense one in the MX
+floating-point pairs. A 3x3 E4M3 CONV with C = 128, an 8 by 8 input and 16
+output channels took 671 cycles from issue to done dense and 387 sparse
+against the scratchpad model above, 1.73 times as fast.
+
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
 per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A

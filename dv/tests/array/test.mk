@@ -96,7 +96,7 @@ array_out_mem_writer_TIMEOUT := 900
 
 # Sparse GEMM and CONV: the K-steps at the grid boundary against the
 # compressed layout, and the results against the model's dense result
-$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort,37))
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort|sparse_conv_speedup,37))
 array_sparse_streams_MODULE := test_array_sparse
 array_sparse_streams_TIMEOUT := 900
 $(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_streams|sparse_abort,38))

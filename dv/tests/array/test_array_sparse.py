@@ -220,8 +220,11 @@ def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1, distinct=True):
     blocks = -(-k // 32)
     a_codes = random_codes(rng, fmt_a, (m, blocks * 32))
     if fmt_a in (fm.FMT_E5M2, fm.FMT_E4M3):
-        # Put NaN and Inf codes at random positions to exercise the flags
-        picks = rng.random((m, blocks * 32)) < 0.05
+        # Put NaN and Inf codes at random positions of every third row, at
+        # positions that the indices select and at others, and keep the other
+        # rows finite
+        picks = rng.random((m, blocks * 32)) < 0.03
+        picks[np.arange(m) % 3 != 0] = False
         count = int(picks.sum())
         low = 0x7F if fmt_a == fm.FMT_E4M3 else 0x7C | rng.integers(0, 4, size=count)
         a_codes[picks] = low | (rng.integers(0, 2, size=count) << 7)
@@ -444,7 +447,8 @@ async def sparse_gemm_streams(dut):
 
 @cocotb.test()
 async def sparse_conv_streams(dut):
-    """Sparse CONVs whose compressed taps straddle words, with C tails."""
+    """Sparse CONVs whose compressed taps straddle words, with C tails, MXFP6
+    weights at C = 128 and MXFP8 weights at C = 32 and 96."""
     engine = await start(dut, SEED + 1)
     rng = np.random.default_rng(SEED + 1)
     alloc = Allocator()
@@ -455,6 +459,12 @@ async def sparse_conv_streams(dut):
                  stride=2, pad=1),
         ConvCase(fm.FMT_MXINT8, fm.FMT_MXINT8, c_in=20, in_h=4, in_w=4, c_out=8, kernel_h=3, kernel_w=3,
                  stride=1, pad=1),
+        ConvCase(fm.FMT_E4M3, fm.FMT_E3M2, c_in=128, in_h=4, in_w=5, c_out=9, kernel_h=3, kernel_w=3,
+                 stride=1, pad=1),
+        ConvCase(fm.FMT_E5M2, fm.FMT_E4M3, c_in=32, in_h=5, in_w=5, c_out=8, kernel_h=3, kernel_w=3,
+                 stride=2, pad=1),
+        ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, c_in=96, in_h=3, in_w=4, c_out=10, kernel_h=2, kernel_w=2,
+                 stride=1, pad=0),
     ]
     jobs = [sparse_conv(engine.spm, alloc, rng, case) for case in cases]
     await run_streams(dut, engine, jobs, "sparse conv")
@@ -531,3 +541,38 @@ async def sparse_abort(dut):
     jobs = [sparse_gemm(engine.spm, alloc, rng, fm.FMT_MXINT8, fm.FMT_MXINT8, rows + 3, cols + 2, 77),
             sparse_gemm(engine.spm, alloc, rng, fm.FMT_E2M3, fm.FMT_E2M1, rows, cols + 1, 100)]
     await run_streams(dut, engine, jobs, "after abort")
+
+
+# Speedup of a sparse 3x3 MXFP8 CONV with C = 128 over the dense one, as the
+# specification's target names it
+CONV_SPEEDUP_TARGET = 1.6
+
+
+async def time_job(engine, descriptor):
+    """Cycles from issue to done of one descriptor run alone."""
+    await engine.wait_idle(1000)
+    start = engine.cycle
+    index = len(engine.done)
+    await engine.issue(index, descriptor)
+    await engine.wait_done(index + 1, 400000)
+    return engine.done[index][2] - start
+
+
+@cocotb.test()
+async def sparse_conv_speedup(dut):
+    """A 3x3 E4M3 CONV with C = 128, dense and sparse, with ideal ports."""
+    engine = await start(dut, SEED + 4)
+    engine.spm.stall = 0.0
+    engine.spm.read_jitter = engine.spm.write_jitter = 0
+    rng = np.random.default_rng(SEED + 4)
+    alloc = Allocator()
+    shape = dict(c_in=128, in_h=8, in_w=8, c_out=16, kernel_h=3, kernel_w=3, stride=1, pad=1)
+    dense_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
+    place_conv(engine.spm, dense_case, alloc, rng)
+    dense = await time_job(engine, dense_case.descriptor())
+    sparse_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
+    descriptor, _, _ = sparse_conv(engine.spm, alloc, rng, sparse_case)
+    sparse = await time_job(engine, descriptor)
+    dut._log.info("SPARSE CONV 3x3 C=128 E4M3: %d cycles dense, %d sparse, %.2f times as fast", dense, sparse,
+                  dense / sparse)
+    assert dense / sparse >= CONV_SPEEDUP_TARGET, f"sparse CONV only {dense / sparse:.2f} times as fast"
