@@ -4,7 +4,8 @@ Array
 The array engine runs the array queue: GEMM, CONV and DWCONV. It is an
 output-stationary grid of ``ROWS`` by ``COLS`` PEs
 (16 by 8) fed by 16 A operand lanes and 8 B operand lanes. Each lane has its
-own scratchpad port, address generator and FIFO. The engine computes one
+own address generator and FIFOs. A B lane reads through one scratchpad port
+and an A lane through two (see `Lane ports`_). The engine computes one
 output tile of 16 rows by 8 columns at a time and runs the whole K loop for
 it before the tile is drained to the scratchpad. While one tile accumulates
 in a PE's active buffer, the previous tile is drained from the other buffer
@@ -52,6 +53,65 @@ the bytes read per row are ``32 * ceil(ceil(K / 32) * block_bytes / 32)``
 (for BF16, ``32 * ceil(8 * ceil(K / 4) / 32)``). Bytes read that hold no
 element are ignored.
 
+Lane ports
+~~~~~~~~~~
+
+An A lane reads through two scratchpad ports. It splits the words of each
+row between them by their position in the row: the words at even positions,
+counting the first word read as 0, go to its first port, and the words at
+odd positions and every scale word go to its second port. Each port keeps
+its own FIFO of 8 words, and the lane takes the words of a row alternately
+from the two FIFOs, so the blocks leave the lane in row order. The ports
+issue independently, so a stall on one port holds back only that port's
+reads until its FIFO is full. A B lane reads its words and scales through
+its one port, with a FIFO of 12 words, and for a sparse descriptor also its
+index words, with a FIFO of 4.
+
+Sparse operands
+~~~~~~~~~~~~~~~
+
+With ``sparse`` set, a GEMM or CONV reads its B operand in the compressed
+2:4 layout, while A is read as for a dense descriptor. Each sparse K-step
+replaces two dense K-steps and carries their A elements, and the issue
+stage marks it with ``sparse`` in the step's control. An A row also carries
+one flag per position of the step, which the issue stage sets where the
+element is a NaN or an Inf (an E5M2 exponent of all ones, or an E4M3
+magnitude of ``0x7F``). The other formats have no such elements and their
+flags are 0, as are the flags and ``elems_hi`` of every dense step.
+
+============================== ======== ========================== ====================
+Format pair                    K-steps  A row per K-step           B column per K-step
+                               per
+                               block
+============================== ======== ========================== ====================
+Two MX floating-point formats  1        The block's elements 0 to  The block's 16 stored
+                                        15 in ``elems``, 16 to 31  values and its 32
+                                        in ``elems_hi``            index bits
+E2M1 x E2M1                    1        The block's 32 elements    The same
+                                        in ``elems``
+MXINT8 x MXINT8                4        Elements ``8s`` to         Stored values ``4s``
+                                        ``8s + 3`` in ``elems``,   to ``4s + 3`` and
+                                        ``8s + 4`` to ``8s + 7``   their index bits, in
+                                        in ``elems_hi``            bits 7 to 0
+============================== ======== ========================== ====================
+
+Here ``s`` is the K-step within the block. The stored values take the
+places of the first values of a dense B K-step of the same pair.
+
+A B lane reads three streams through its one port: the stored values, the
+index words and the scales. The lane reads a compressed row from its first
+word to the word that holds the last byte of its last block, and the index
+row of column ``n`` from ``idx_addr + n * idx_pitch`` in ``ceil(blocks /
+8)`` words. Scale reads go first, then index reads, then value reads, and
+the scale and index words of a later tile wait for cycles without a value
+read. In a sparse CONV the B lanes read the whole compressed weight row of
+a tile as one run of ``taps * ceil(C / 32)`` blocks, while the A lanes walk
+it tap by tap.
+
+A stored value whose position is at or past ``K``, or at or past ``C`` in
+the last block of a CONV tap, is replaced by zero before it reaches the
+PEs, whatever the scratchpad holds. The index bits are passed on as stored.
+
 Transposed operands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -72,7 +132,7 @@ elements are read and ignored.
 A transposed operand does not pass through the lanes. Each side has a
 transpose stage, which only the training build contains. The A stage has
 one reader per A lane, and reader ``r`` reads the stored rows ``k`` with ``k
-mod 16 = r`` through the scratchpad port of lane ``r``. A lane lends its port
+mod 16 = r`` through the first scratchpad port of lane ``r``. A lane lends that port
 whenever it has no read of its own, and during a transposed tile it has
 none. The B stage works the same way with 8 readers on the B lanes' ports.
 One stored row gives one word per tile: for the stripe of A that starts at
@@ -434,22 +494,37 @@ engine in time.
 
 A tile that starts while the array has nothing queued waits longer. Its
 first K-step also waits until every lane has, beyond the block it is
-unpacking, three more words of its row in its FIFO, or has received every
+unpacking, three more words of its row in its FIFOs, or has received every
 word of the tiles it has queued. That is about six K-steps, one read's
 round trip through the scratchpad. MXINT8 and BF16 lanes read at most one
 word every four K-steps and skip this wait. The lanes of a new job all
 start reading at once and meet on the same banks, and a lane that started
 with a single block could fall behind a few tens of K-steps into the job.
-Each lane reads the scales of its later tiles only in cycles in which it
-has no data read to make, so that the first data words of a job are not
-queued behind them.
+Each lane reads the scales of its later tiles only in cycles in which the
+port that carries its scales has no data read to make, so that the first
+data words of a job are not queued behind them.
 
 A PE shows one finished tile at a time, so a tile's last block starts only
 after every row of the tile before it has been read by the drain. The drain
 reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
 last row is final. With ``acc=load`` the reload port writes the partial sums
 of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time. A tile therefore keeps the
+so the reload does not add to the drain time.
+
+The reload and the drain each have two scratchpad ports in the engine
+class. Each sends a tile's rows in row order, one row per cycle, to the
+first of its two ports that can take a request, so a row that waits for
+its bank holds back only its own port and the rows behind it go out on
+the other. The rows can therefore complete in any order. The reload keeps
+eight rows in flight in numbered slots and writes them into the PEs in row
+order. The drain counts the commits of each port on its own, and a
+descriptor retires only when both ports have committed its writes. No two
+rows of one descriptor share a word, and a later descriptor that writes or
+reads the same bytes waits for the earlier one to retire (see
+`Retirement and footprints`_), so the order between the two ports does
+not change a result.
+
+A tile therefore keeps the
 array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
 That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
@@ -467,7 +542,7 @@ MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          100%         1,649
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,670
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -481,12 +556,39 @@ eight tiles measured 90% busy at 24 K-steps per tile, 97% at 26 and 100%
 from 28, with ``acc=zero`` and with ``acc=load``, and 16 cycles for every
 tile's drain.
 
+A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
+covers one block per cycle and a sparse MXINT8 GEMM one block every four.
+The testbench measured sparse GEMMs of 32 by 16 outputs (four tiles) with A
+rows at their natural pitch, 1 KiB for E4M3 at K = 1,024, against the
+scratchpad model above and against a model of the 32 banks with the
+scratchpad's address map, two-entry queues on the operand ports, one
+round-robin grant per bank and cycle, and reads answered 5 cycles after
+their grant. MACs are counted as the dense GEMM on the decompressed B
+would count them.
+
+=============== ====== =========== ============ ============ ============
+Format pair     K      K-steps     Model        Busy cycles  MACs per
+                       per tile                 of the array cycle
+=============== ====== =========== ============ ============ ============
+E4M3 x E4M3     1,024  32          Ideal        100%         2,834
+E4M3 x E4M3     1,024  32          Banks        96.2%        2,583
+MXINT8 x MXINT8 512    64          Ideal        100%         846
+MXINT8 x MXINT8 512    64          Banks        100%         819
+=============== ====== =========== ============ ============ ============
+
+A sparse CONV tile has half the K-steps of the dense one in the MX
+floating-point pairs. A 3x3 E4M3 CONV with C = 128, an 8 by 8 input and 16
+output channels took 671 cycles from issue to done dense and 387 sparse
+against the scratchpad model above, 1.73 times as fast.
+
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
 per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
 DWCONV tile has one K-step per tap, and every tap costs each lane two
-scratchpad reads (the pixel's word and its scale word), so DWCONV is bound
-by the lanes' ports at one tap every two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
+scratchpad reads (the word of the pixel or tap and its scale word). An A
+lane makes them on its two ports, but the one B lane that reads the tap's
+weights has a single port, so DWCONV is bound by that port at one tap every
+two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
 to done) and a 3x3 one 37% (31 MACs per cycle), where the 9-step tiles are
 also bound by the drain.
 
@@ -506,11 +608,11 @@ Operands            Model          Busy cycles  MACs per       Untransposed
 A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         485            100%
-Both transposed     Banks          100%         487            100%
+Both transposed     20% stalls     100%         486            100%
+Both transposed     Banks          100%         488            100%
 =================== ============== ============ ============== ============
 
-The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
+The untransposed GEMM gave 489, 487 and 488 MACs per cycle from issue to
 done in the three models. The testbench also runs every mode under 20%
 stalls on two streams of fixed seeds, 35 and 61. They are the two of 54
 streams searched on which a B reader that starts with only its words of
@@ -625,9 +727,10 @@ is not a multiple of the array's rows. Descriptors retire in
 issue order. After a descriptor retires with a store error, the engine
 reports no further descriptor until the abort.
 
-The drain counts its scratchpad writes and its stores with 12-bit sequence
-numbers and keeps, for each waiting descriptor, the numbers of its last
-writes. A descriptor can retire once the completed count has reached them,
+The drain counts the scratchpad writes of each of its two ports and its
+stores with 12-bit sequence numbers and keeps, for each waiting
+descriptor, the numbers of its last writes on each port and of its last
+store. A descriptor can retire once the completed count has reached them,
 which the drain decides from the sign of the difference. To keep that sign
 exact, the drain stops issuing writes of one kind once 1,024 of them have
 been issued after the last write of that kind of the oldest waiting

@@ -29,6 +29,7 @@ $(eval $(call array_test,array_gemm_mxint8,gemm_mxint8,11))
 $(eval $(call array_test,array_gemm_formats,gemm_formats,12))
 $(eval $(call array_test,array_k_tail,gemm_k_tail_e2m1_e5m2,13))
 $(eval $(call array_test,array_contention,gemm_contention,19))
+$(eval $(call array_test,array_drain_order,drain_port_order,37))
 $(eval $(call array_test,array_rate,gemm_rate,14))
 array_rate_TIMEOUT := 900
 $(foreach part,1 2,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,$(part),2)) \
@@ -48,7 +49,7 @@ $(eval $(call array_test,array_out_mem_overlap,out_mem_overlap,34))
 array_out_mem_overlap_PARAMS := TRAINING=1
 
 # The same engine at 4 by 2 PEs
-$(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm,18))
+$(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm|drain_port_order,18))
 array_small_PARAMS := ROWS=4 COLS=2
 array_small_TIMEOUT := 900
 
@@ -92,3 +93,13 @@ $(eval $(call array_test,array_out_mem_writer,out_mem_retire_full|out_mem_retire
 array_out_mem_writer_MODULE := test_array_writer
 array_out_mem_writer_PARAMS := ROWS=4 COLS=2 TRAINING=1
 array_out_mem_writer_TIMEOUT := 900
+
+# Sparse GEMM and CONV: the K-steps at the grid boundary against the
+# compressed layout, and the results against the model's dense result
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort|sparse_conv_speedup,37))
+array_sparse_streams_MODULE := test_array_sparse
+array_sparse_streams_TIMEOUT := 900
+$(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_streams|sparse_abort,38))
+array_sparse_small_MODULE := test_array_sparse
+array_sparse_small_PARAMS := ROWS=4 COLS=2
+array_sparse_small_TIMEOUT := 900

@@ -15,6 +15,7 @@ from array_env import (
     FP_FORMATS,
     Allocator,
     Engine,
+    drain_accepted,
     GemmCase,
     expected_c,
     expected_from_codes,
@@ -153,6 +154,68 @@ async def gemm_contention(dut):
         place_gemm(engine.spm, case, alloc, rng, pitch_slack=1)
         cases.append(case)
     await run_cases(dut, engine, cases, "contention", 100000)
+
+    # Continue the first GEMM's sums with acc=load, so the reload reads under the same stalls
+    first = cases[0]
+    second = GemmCase(fm.FMT_E4M3, fm.FMT_E2M3, first.m, first.n, 90, acc=1, out_addr=first.out_addr,
+                      out_pitch=first.out_pitch)
+    place_gemm(engine.spm, second, alloc, rng)
+    total = expected_c(engine.spm, second, init=read_c(engine.spm, first))
+    base = len(engine.done)
+    await engine.issue(base, second.descriptor())
+    await engine.wait_done(base + 1, 100000)
+    check_c(dut, engine.spm, second, total, "contention with acc=load")
+
+    # Both ports of the reload and of the drain carry rows when one of them stalls
+    taken = {name: engine.spm.port(name).accepted
+             for name in ("reload", "reload_second", "drain", "drain_second")}
+    dut._log.info("rows taken per port: %s", ", ".join(f"{name} {count}" for name, count in taken.items()))
+    for name, count in taken.items():
+        assert count > 0, f"no row went to the {name} port"
+
+
+@cocotb.test()
+async def drain_port_order(dut):
+    """Short GEMMs back to back on slow, uneven reload and drain ports: every
+    descriptor's results are in the scratchpad in the cycle it retires."""
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(spm_stall=0.5, spm_jitter=40, seed=SEED + 8)
+    rng = np.random.default_rng(SEED + 8)
+    alloc = Allocator()
+    cases = []
+    for index in range(16):
+        fmt = (fm.FMT_MXINT8, fm.FMT_E4M3)[index % 2]
+        case = GemmCase(fmt, fmt, rows * (1 + index % 3), cols, 32 * (1 + index % 2), acc=(index // 2) % 2)
+        place_gemm(engine.spm, case, alloc, rng)
+        cases.append((case, expected_c(engine.spm, case, init=read_c(engine.spm, case) if case.acc else None)))
+
+    # Check each descriptor's C in the cycle of its done
+    async def check_at_done():
+        seen = 0
+        while seen < len(cases):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.done_valid.value):
+                continue
+            case, expected = cases[int(dut.done_index.value)]
+            lo = case.out_addr
+            hi = case.out_addr + (case.m - 1) * case.out_pitch + 4 * case.n
+            late = engine.spm.uncommitted(lo, hi)
+            assert not late, f"descriptor {seen} retired with {len(late)} bytes of C not committed"
+            check_c(dut, engine.spm, case, expected, f"C at the done of descriptor {seen}")
+            seen += 1
+
+    checker = cocotb.start_soon(check_at_done())
+    for index, (case, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(len(cases), 200000)
+    await checker
+    taken = {name: engine.spm.port(name).accepted
+             for name in ("reload", "reload_second", "drain", "drain_second")}
+    dut._log.info("rows taken per port: %s", ", ".join(f"{name} {count}" for name, count in taken.items()))
+    for name, count in taken.items():
+        assert count > 0, f"no row went to the {name} port"
 
 
 @cocotb.test()
@@ -332,12 +395,12 @@ async def abort_mid_gemm(dut):
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.port("drain").accepted
+    accepted_at_abort = drain_accepted(engine)
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
+    assert drain_accepted(engine) == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
@@ -372,7 +435,9 @@ async def reset_mid_gemm(dut):
     await ClockCycles(dut.clk, 3)
     await ReadOnly()
     assert int(dut.cmd_ready.value) == 0, "command taken while in reset"
-    assert int(dut.a_valid.value) == 0 and int(dut.drain_valid.value) == 0, "request while in reset"
+    for name in ("a_valid", "a_second_valid", "drain_valid", "drain_second_valid", "reload_valid",
+                 "reload_second_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high while in reset"
     done_before = len(engine.done)
 
     case = GemmCase(fm.FMT_MXINT8, fm.FMT_MXINT8, rows + 1, cols + 3, 96)
@@ -874,12 +939,12 @@ async def abort_mid_transpose(dut):
     dut.abort.value = 1
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 2)
-    accepted_at_abort = engine.spm.port("drain").accepted
+    accepted_at_abort = drain_accepted(engine)
     await engine.wait_idle(5000)
     await ClockCycles(dut.clk, 5)
     await ReadOnly()
     assert int(dut.idle.value) == 1, "idle dropped while abort is held"
-    assert engine.spm.port("drain").accepted == accepted_at_abort, "drain write issued after abort"
+    assert drain_accepted(engine) == accepted_at_abort, "drain write issued after abort"
     assert len(engine.done) == 0, "done reported for an aborted GEMM"
     await RisingEdge(dut.clk)
     dut.abort.value = 0
