@@ -47,21 +47,24 @@ a permutation of the banks within every 1 KiB, and a sequential stream
 visits every bank once per 32 words. The term ``w[9:5] XOR (w[5] << 4)`` is
 itself a permutation of the 32 values of ``w[9:5]``, so rows at a pitch
 that is a multiple of 1 KiB still fall in different banks, and 32 rows at
-an odd multiple of 1 KiB use all 32 banks. The last term
-moves every other 1 KiB row to the other half of the banks. Lanes that read
-16 consecutive rows at a 1 KiB pitch at one offset therefore use 8 banks of
-each half when the first row has ``w[5]`` = 0, and 7 and 9 otherwise,
-instead of the 16 banks of one half. In a bank, row bits ``[9:8]`` select
-the macro and bits ``[7:0]`` the word in it.
+an odd multiple of 1 KiB use all 32 banks. The last term moves every other
+1 KiB row to the other half of the banks. Lanes that read 16 consecutive
+rows at a 1 KiB pitch at one offset therefore use 8 banks of each half when
+the first row has ``w[5]`` = 0, and 7 and 9 otherwise, instead of the 16
+banks of one half. In a bank, row bits ``[9:8]`` select the macro and bits
+``[7:0]`` the word in it.
 
 With reduced sizes, let ``B`` be log2(``BANKS``) and ``R`` be
-log2(``BANK_WORDS``). Then bank = ``w[B-1:0] XOR w[2B-1:B] XOR (w[B] <<
-(B-1))`` and row = ``w[B+R-1:B]``. Both parameters must be powers of two,
-with ``BANKS`` at least 2, ``BANK_WORDS`` at least 256, ``R`` at least ``B``
-and ``B+R`` at most 15. The top refuses other sizes when it is elaborated.
-With two banks the last term cancels the middle one, so the bank is
-``w[0]``. Address bits at and above ``B+R`` are ignored, so such addresses
-alias into the scratchpad.
+log2(``BANK_WORDS``). Then the bank and the row are
+
+* bank = ``w[B-1:0] XOR w[2B-1:B] XOR (w[B] << (B-1))``
+* row = ``w[B+R-1:B]``
+
+Both parameters must be powers of two, with ``BANKS`` at least 2,
+``BANK_WORDS`` at least 256, ``R`` at least ``B`` and ``B+R`` at most 15.
+The top refuses other sizes when it is elaborated. With two banks the last
+term cancels the middle one, so the bank is ``w[0]``. Address bits at and
+above ``B+R`` are ignored, so such addresses alias into the scratchpad.
 
 Row pitches
 ~~~~~~~~~~~
