@@ -308,13 +308,13 @@ Task               Ports (operand,        Properties                    Result
                                           and 37 cycles
 ``shipped_safety`` 40, 10, 4, age 16      One grant, grants only to     Proved
                                           requesters, class priority
-``shipped_wait``   40, 10, 4, age 16      The same, waits within 239    Not run
-                                          and 99 cycles
+``shipped_wait``   40, 10, 4, age 16      The same, waits within 239    Not
+                                          and 99 cycles                 finished
 ================== ====================== ============================= ==========
 
 The shipped wait bounds are therefore proved at the two smaller sizes only.
-The ``shipped_wait`` task did not finish at the earlier size of 24, 8 and 4
-ports and was not run at the current size.
+The ``shipped_wait`` task was stopped undecided after 15 minutes, with PDR
+at frame 85.
 At the shipped size they are asserted in simulation by the bound checker on
 every bank, and the testbench measures them as above.
 
