@@ -17,6 +17,8 @@ bind dv_array dv_array_checker #(
     .issue_a_ext                  (issue_a_ext),
     .skew_a                       (skew_a),
     .skew_a_ext                   (skew_a_ext),
+    .grid_b                       (u_grid.pe_b),
+    .grid_b_index                 (u_grid.pe_b_index),
     .array_spm_a_valid            (array_spm_a_valid),
     .array_spm_a_second_valid     (array_spm_a_second_valid),
     .array_spm_b_valid            (array_spm_b_valid),

@@ -6,44 +6,46 @@ module dv_array_checker
     parameter int unsigned ROWS = 16,
     parameter int unsigned COLS = 8
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           cmd_array_abort,
-    input logic                           cmd_array_cmd_valid,
-    input logic                           array_cmd_cmd_ready,
-    input logic                           array_cmd_done_valid,
-    input logic                           array_cmd_idle,
-    input dv_step_ctl_t                   issue_ctl,
-    input dv_step_ctl_t  [ROWS-1:0]       skew_ctl,
-    input dv_lane_step_t [ROWS-1:0]       issue_a,
-    input dv_a_ext_t     [ROWS-1:0]       issue_a_ext,
-    input dv_lane_step_t [ROWS-1:0]       skew_a,
-    input dv_a_ext_t     [ROWS-1:0]       skew_a_ext,
-    input logic          [ROWS-1:0]       array_spm_a_valid,
-    input logic          [ROWS-1:0]       array_spm_a_second_valid,
-    input logic          [COLS-1:0]       array_spm_b_valid,
-    input logic                           array_spm_reload_valid,
-    input logic                           array_spm_reload_second_valid,
-    input logic          [     1:0]       array_spm_drain_valid,
-    input logic          [     1:0]       spm_array_drain_ready,
-    input dv_spm_req_t   [     1:0]       array_spm_drain_req,
-    input logic          [ROWS-1:0][ 1:0] drain_pending,
-    input logic          [     1:0][ 5:0] writer_outstanding,
-    input logic                           writer_head_committed,
-    input logic                           writer_retire_valid,
-    input logic          [     1:0][11:0] writer_spm_ahead,
-    input logic          [    11:0]       writer_mem_ahead,
-    input dv_spm_rsp_t   [     1:0]       spm_array_drain_rsp,
-    input logic                           array_mux_aw_valid,
-    input logic                           mux_array_aw_ready,
-    input dv_axi_ax_t                     array_mux_aw,
-    input logic                           array_mux_w_valid,
-    input logic                           mux_array_w_ready,
-    input dv_axi_w_t                      array_mux_w,
-    input logic                           array_mux_b_ready,
-    input logic                           issue_busy,
-    input logic                           issue_last_step,
-    input logic                           issue_slot_free
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     cmd_array_abort,
+    input logic                                     cmd_array_cmd_valid,
+    input logic                                     array_cmd_cmd_ready,
+    input logic                                     array_cmd_done_valid,
+    input logic                                     array_cmd_idle,
+    input dv_step_ctl_t                             issue_ctl,
+    input dv_step_ctl_t  [ROWS-1:0]                 skew_ctl,
+    input dv_lane_step_t [ROWS-1:0]                 issue_a,
+    input dv_a_ext_t     [ROWS-1:0]                 issue_a_ext,
+    input dv_lane_step_t [ROWS-1:0]                 skew_a,
+    input dv_a_ext_t     [ROWS-1:0]                 skew_a_ext,
+    input dv_lane_step_t [  ROWS:0][COLS-1:0]       grid_b,
+    input logic          [  ROWS:0][COLS-1:0][31:0] grid_b_index,
+    input logic          [ROWS-1:0]                 array_spm_a_valid,
+    input logic          [ROWS-1:0]                 array_spm_a_second_valid,
+    input logic          [COLS-1:0]                 array_spm_b_valid,
+    input logic                                     array_spm_reload_valid,
+    input logic                                     array_spm_reload_second_valid,
+    input logic          [     1:0]                 array_spm_drain_valid,
+    input logic          [     1:0]                 spm_array_drain_ready,
+    input dv_spm_req_t   [     1:0]                 array_spm_drain_req,
+    input logic          [ROWS-1:0][     1:0]       drain_pending,
+    input logic          [     1:0][     5:0]       writer_outstanding,
+    input logic                                     writer_head_committed,
+    input logic                                     writer_retire_valid,
+    input logic          [     1:0][    11:0]       writer_spm_ahead,
+    input logic          [    11:0]                 writer_mem_ahead,
+    input dv_spm_rsp_t   [     1:0]                 spm_array_drain_rsp,
+    input logic                                     array_mux_aw_valid,
+    input logic                                     mux_array_aw_ready,
+    input dv_axi_ax_t                               array_mux_aw,
+    input logic                                     array_mux_w_valid,
+    input logic                                     mux_array_w_ready,
+    input dv_axi_w_t                                array_mux_w,
+    input logic                                     array_mux_b_ready,
+    input logic                                     issue_busy,
+    input logic                                     issue_last_step,
+    input logic                                     issue_slot_free
 );
 
   // Keep the issue's start register equal to the slot it stands for
@@ -127,6 +129,14 @@ module dv_array_checker
         issue_a[r], r
     ) && skew_a_ext[r] == $past(
         issue_a_ext[r], r
+    ));
+
+    // Hand B and its indices down one row per step, together
+    a_b_chain :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r].valid |-> grid_b[r] == $past(
+        grid_b[r-1]
+    ) && grid_b_index[r] == $past(
+        grid_b_index[r-1]
     ));
   end
 
