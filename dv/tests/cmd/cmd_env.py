@@ -141,6 +141,12 @@ def index_pitch(desc):
     return desc.idx_pitch_lo | desc.idx_pitch_hi << INDEX_LOW_BITS
 
 
+def compressed(desc):
+    """B is read compressed: sparse is set and B has an MX format. A sparse BF16 descriptor is
+    illegal, and its ranges are taken as dense ones."""
+    return desc.sparse and desc.fmt_b in SPARSE_BLOCK_BYTES
+
+
 def sparse_row_read(fmt, blocks):
     """Bytes the array reads from one compressed row of the given blocks, in whole 32-byte words."""
     return 32 * ceil_div(blocks * SPARSE_BLOCK_BYTES[fmt], 32)
@@ -170,7 +176,7 @@ def conv_ranges(desc):
     if depthwise:
         w_last = (taps - 1) * desc.w_pitch + tap_bytes - 1
         s_last = (taps - 1) * desc.w_scale_pitch + blocks - 1
-    elif desc.sparse:
+    elif compressed(desc):
         w_last = (desc.c_out - 1) * desc.w_pitch + sparse_row_read(desc.fmt_b, taps * blocks) - 1
         s_last = (desc.c_out - 1) * desc.w_scale_pitch + taps * blocks - 1
         idx_last = (desc.c_out - 1) * index_pitch(desc) + 4 * taps * blocks - 1
@@ -244,7 +250,7 @@ def footprint(desc):
         else:
             reads.append(("spm", desc.a_addr,
                           desc.a_addr + (desc.m - 1) * desc.a_pitch + gemm_row_read(desc.fmt_a, desc.k) - 1))
-        if desc.sparse:
+        if compressed(desc):
             reads.append(("spm", desc.b_addr,
                           desc.b_addr + (desc.n - 1) * desc.b_pitch + sparse_row_read(desc.fmt_b, blocks) - 1))
             reads.append(("spm", index_addr(desc),

@@ -346,3 +346,22 @@ cmd_sparse_footprint_MODULE := test_cmd_sparse
 cmd_sparse_footprint_DIR := dv/tests/cmd
 cmd_sparse_footprint_TESTCASE := \.cmd_sparse_footprint$$
 cmd_sparse_footprint_SEED := 36
+
+TESTS += cmd_sparse_random
+cmd_sparse_random_KIND := cocotb
+cmd_sparse_random_TOP := dv_cmd_tb
+cmd_sparse_random_FILES := $(CMD_TEST_FILES)
+cmd_sparse_random_MODULE := test_cmd_sparse_random
+cmd_sparse_random_DIR := dv/tests/cmd
+cmd_sparse_random_TESTCASE := \.cmd_sparse_random$$
+cmd_sparse_random_SEED := 37
+
+TESTS += cmd_sparse_random_training
+cmd_sparse_random_training_KIND := cocotb
+cmd_sparse_random_training_TOP := dv_cmd_tb
+cmd_sparse_random_training_FILES := $(CMD_TEST_FILES)
+cmd_sparse_random_training_MODULE := test_cmd_sparse_random
+cmd_sparse_random_training_DIR := dv/tests/cmd
+cmd_sparse_random_training_TESTCASE := \.cmd_sparse_random$$
+cmd_sparse_random_training_PARAMS := TRAINING=1
+cmd_sparse_random_training_SEED := 38
