@@ -134,9 +134,9 @@ value and fields of every register.
 =========== ==================== ====== ==========================================
 Offset      Name                 Access Description
 =========== ==================== ====== ==========================================
-0x000       ``ID``               RO     0x44560101
+0x000       ``ID``               RO     0x44560102
 0x004       ``BUILD``            RO     [0] ``TRAINING``, [1] ``SOFTMAX``,
-                                        [15:8] ``ROWS``,
+                                        [2] ``SPARSE``, [15:8] ``ROWS``,
                                         [23:16] ``COLS``, [31:24] ``BANKS``
 0x008       ``CONTROL``          RW     [0] ``ENABLE``
 0x00C       ``STATUS``           RO     [0] ``STOPPED``, [1] ``HALTED``,

@@ -93,9 +93,12 @@ module dv_regs
   localparam logic [REG_ADDR_W-1:0] REG_ARRAY_STEPS_LO = 12'h068;
   localparam logic [REG_ADDR_W-1:0] REG_ARRAY_STEPS_HI = 12'h06C;
 
-  localparam logic [31:0] ID_VALUE = 32'h4456_0101;
+  localparam logic [31:0] ID_VALUE = 32'h4456_0102;
   localparam bit SOFTMAX = 1'b1;
-  localparam logic [31:0] BUILD_VALUE = {8'(BANKS), 8'(COLS), 8'(ROWS), 6'd0, SOFTMAX, TRAINING};
+  localparam bit SPARSE = 1'b1;
+  localparam logic [31:0] BUILD_VALUE = {
+    8'(BANKS), 8'(COLS), 8'(ROWS), 5'd0, SPARSE, SOFTMAX, TRAINING
+  };
   localparam int unsigned IRQ_W = $bits(dv_cmd_irq_t);
 
   // Channel holding registers

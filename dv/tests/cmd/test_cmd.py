@@ -546,11 +546,11 @@ async def cmd_reset_mid_traffic(dut):
     assert int(dut.s_axil_arready.value) == 1, "AXI4-Lite not ready in the first cycle after reset"
     dut.s_axil_arvalid.value = 0
     await RisingEdge(dut.clk)
-    assert int(dut.s_axil_rvalid.value) == 1 and int(dut.s_axil_rdata.value) == 0x44560101
+    assert int(dut.s_axil_rvalid.value) == 1 and int(dut.s_axil_rdata.value) == 0x44560102
     await RisingEdge(dut.clk)
     h.regs.read_if.r_channel.clear()
     value = await h.rd("ID")
-    assert value == 0x44560101
+    assert value == 0x44560102
     assert await h.rd("CONTROL") == 0 and await h.rd("STATUS") == 1 and await h.rd("HEAD") == 0
     assert all(v == 0 for v in h.sem_log[-1])
     await h.setup_ring(RING_BASE + 0x10000, 6)

@@ -12,7 +12,7 @@ HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "include", "d
 
 # Field groups of each register, as the header names them (prefix after DV_NPU_)
 FIELDS = {
-    "BUILD": ["BUILD_TRAINING", "BUILD_SOFTMAX", "BUILD_ROWS", "BUILD_COLS", "BUILD_BANKS"],
+    "BUILD": ["BUILD_TRAINING", "BUILD_SOFTMAX", "BUILD_SPARSE", "BUILD_ROWS", "BUILD_COLS", "BUILD_BANKS"],
     "CONTROL": ["CONTROL_ENABLE"],
     "STATUS": ["STATUS_STOPPED", "STATUS_HALTED", "STATUS_JOB_ACTIVE"],
     "RING_BASE_LO": ["RING_BASE_LO_ADDR"],

@@ -18,7 +18,7 @@ module dv_gate_reset_tb;
   localparam logic [REG_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [REG_ADDR_W-1:0] REG_UNMAPPED = 12'h800;
-  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4456_0101;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4456_0102;
   localparam logic [REG_DATA_W-1:0] IRQ_ALL = 32'hf;
 
   logic clk = 1'b0;

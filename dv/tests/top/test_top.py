@@ -26,6 +26,7 @@ from tb.axi_memory import MemoryConfig
 from tb.operands import block_bytes, check_bound, make_operand, result_values
 from tb.env import (
     BUILD_SOFTMAX,
+    BUILD_SPARSE,
     ERR_VALID,
     ID_VALUE,
     REGS,
@@ -76,7 +77,7 @@ async def registers(dut):
     log = dut._log
 
     # Check reset values
-    build = env.training | BUILD_SOFTMAX | env.rows << 8 | env.cols << 16 | env.banks << 24
+    build = env.training | BUILD_SOFTMAX | BUILD_SPARSE | env.rows << 8 | env.cols << 16 | env.banks << 24
     expected = {name: 0 for name in REGS}
     expected.update(ID=ID_VALUE, BUILD=build, STATUS=STATUS_STOPPED)
     for name in REGS:
@@ -1044,7 +1045,7 @@ async def gemm_out_mem(dut):
     await env.start()
     expect(env.training == 1, "this test needs the training build")
     build = await env.read("BUILD")
-    expect(build == 1 | BUILD_SOFTMAX | env.rows << 8 | env.cols << 16 | env.banks << 24, f"BUILD 0x{build:08x} in the training build")
+    expect(build == 1 | BUILD_SOFTMAX | BUILD_SPARSE | env.rows << 8 | env.cols << 16 | env.banks << 24, f"BUILD 0x{build:08x} in the training build")
     nrng = np.random.default_rng(env.seed)
     model = env.new_model()
     ring = enc.Ring(RING_BASE, 64)

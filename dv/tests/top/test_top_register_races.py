@@ -8,7 +8,7 @@ from cocotbext.axi.constants import AxiResp
 
 from model import encode as enc
 from tb.axi_memory import MemoryConfig
-from tb.env import BUILD_SOFTMAX, ERR_VALID, ID_VALUE, REGS, STATUS_HALTED, STATUS_JOB_ACTIVE, STATUS_STOPPED, Env, TestFailure, dma_load, dma_store, random_bytes
+from tb.env import BUILD_SOFTMAX, BUILD_SPARSE, ERR_VALID, ID_VALUE, REGS, STATUS_HALTED, STATUS_JOB_ACTIVE, STATUS_STOPPED, Env, TestFailure, dma_load, dma_store, random_bytes
 
 RING_BASE = 0x0001_0000
 RECORDS = 0x0002_0000
@@ -351,7 +351,7 @@ async def register_channels(dut):
     hold_until = port.cycle + 80
     port.rready = lambda cycle: cycle >= hold_until
     names = ("ID", "BUILD", "IRQ_ENABLE", "RING_BASE_HI", "HEAD", 0x07C, "TAIL")
-    expected = [ID_VALUE, env.training | BUILD_SOFTMAX | env.rows << 8 | env.cols << 16 | env.banks << 24, values["IRQ_ENABLE"], values["RING_BASE_HI"], 0, None, values["TAIL"]]
+    expected = [ID_VALUE, env.training | BUILD_SOFTMAX | BUILD_SPARSE | env.rows << 8 | env.cols << 16 | env.banks << 24, values["IRQ_ENABLE"], values["RING_BASE_HI"], 0, None, values["TAIL"]]
     reads = [port.post_read(REGS[name] if isinstance(name, str) else name) for name in names]
     writes = [port.post_write(REGS["WATCHDOG"], 0x1000 + number) for number in range(6)]
     for access in writes:
