@@ -281,8 +281,9 @@ module dv_pe_dec
     spec.neg_inf = |(slot_inf & slot_sign);
   end
 
-  // Larger of this step's maximum and that of the step ahead of it in stage
-  // 1, for the block maximum of a block's first step
+  // Larger of this step's maximum and the one in the stage 1 registers,
+  // which belongs to the step before it. Stage 2 takes it as the block
+  // maximum when that step opens a block of more than one step.
   assign dec_mul_cmax_pair = (cmax > dec_mul_cmax_s1) ? cmax : dec_mul_cmax_s1;
 
   // Stage 1 registers

@@ -30,8 +30,8 @@ package dv_pe_pkg;
   localparam int unsigned PE_NEG_W = 6;
 
   // Exponent field of a 4x4 element, raised to 1 for subnormals and zero,
-  // so that it exceeds the element exponent by one less than the format's
-  // smallest exponent; 0 marks an element that takes no part in the block
+  // so that the element exponent is the field plus the format's smallest
+  // exponent less one; 0 marks an element that takes no part in the block
   // maximum
   localparam int unsigned PE_NARROW_W = 5;
 
