@@ -18,6 +18,9 @@ row by row with K contiguous. Row ``m`` of A starts at ``a_addr + m *
 a_pitch`` and row ``n`` of B at ``b_addr + n * b_pitch``. A row of an MX
 operand is a run of ``ceil(K / 32)`` blocks of 32 elements, packed without
 gaps, so block ``j`` of a row starts at byte ``j * block_bytes`` of the row.
+With ``sparse`` set, the elements of B are stored compressed as `Sparsity`_
+specifies, and the rules of this section apply to A and to the scales of
+both operands.
 
 ======================= ============== ============= ====================
 Format                  Element bits   Block bytes   Scale
@@ -230,17 +233,34 @@ Error             Rule that fails
 ``ERR_FORMAT``    A format code is 7 or above; MXINT8 is paired with
                   anything but MXINT8; BF16 is paired with anything but
                   BF16; ``trans_a`` is set and ``fmt_a`` is not BF16, or
-                  ``trans_b`` is set and ``fmt_b`` is not BF16
+                  ``trans_b`` is set and ``fmt_b`` is not BF16; ``sparse``
+                  is set and either format is BF16 or ``trans_a`` or
+                  ``trans_b`` is set
 ``ERR_FIELD``     ``m``, ``n`` or ``k`` is 0; ``panel`` is 0; ``M`` is
-                  above 1 and ``out_pitch`` is below ``4 * N``; a byte read
+                  above 1 and ``out_pitch`` is below ``4 * N``; ``sparse``
+                  is set, ``N`` is above 1 and ``b_pitch`` is below the
+                  compressed row, ``ceil(K / 32) * cb``; a byte read
                   or written in the scratchpad (the rows of A and B as
-                  read, the scale bytes, and C) lies at or above the
-                  scratchpad size; for ``out_kind`` 1, the last byte of C
-                  lies at or above 2^64
+                  read, the scale bytes, the index rows when ``sparse`` is
+                  set, and C) lies at or above the scratchpad size; for
+                  ``out_kind`` 1, the last byte of C lies at or above 2^64
 ``ERR_ALIGN``     ``a_addr``, ``b_addr``, ``out_addr``, ``a_pitch``,
-                  ``b_pitch`` or ``out_pitch`` is not a multiple of 32, or
-                  ``out_kind`` is 1 and ``out_mem_addr`` is not
+                  ``b_pitch`` or ``out_pitch`` is not a multiple of 32;
+                  ``out_kind`` is 1 and ``out_mem_addr`` is not;
+                  ``sparse`` is set and ``idx_addr`` or ``idx_pitch`` is
+                  not
 ================= ========================================================
+
+Here ``cb`` is the compressed block size of `Compressed B rows`_. A
+transposed operand must be BF16, so a sparse descriptor with ``trans_a`` or
+``trans_b`` set also breaks the BF16 rule. Its code is ``ERR_TRAINING`` in
+the inference build and ``ERR_FORMAT`` in the training build.
+
+With ``sparse`` set, the rows of B as read are the compressed rows, from
+``b_addr`` to ``b_addr + (N - 1) * b_pitch + 32 * ceil(ceil(K / 32) * cb /
+32) - 1``. The index rows are the ``4 * ceil(K / 32)`` bytes at ``idx_addr
++ n * idx_pitch`` for every row ``n`` of B, so the index range runs from
+``idx_addr`` to ``idx_addr + (N - 1) * idx_pitch + 4 * ceil(K / 32) - 1``.
 
 The formats MXFP8 E5M2 and E4M3, MXFP6 E3M2 and E2M3, and MXFP4 E2M1 can be
 paired in any combination, including mixed ones such as E4M3 against E2M3.
@@ -261,8 +281,8 @@ row that covers them.
 
 The GEMM footprint that the command processor compares is the union of the
 A and B rows as read (for a transposed operand, the range above), both
-scale ranges and, for ``acc=load``, the C range in the scratchpad on the
-read side, and the C range on the write side, in the scratchpad or, for
+scale ranges, the index range when ``sparse`` is set and, for
+``acc=load``, the C range in the scratchpad on the read side, and the C range on the write side, in the scratchpad or, for
 ``out_kind`` 1, in system memory. Each range runs from the first byte of
 the first row to the last byte of the last row.
 
@@ -351,19 +371,24 @@ Error             Rule that fails
 ``ERR_RESERVED``  A reserved field is not 0
 ``ERR_TRAINING``  ``out_kind`` is 1, or either format is BF16, in the
                   inference build
-``ERR_FORMAT``    The format pair is refused, as for GEMM
+``ERR_FORMAT``    The format pair is refused, as for GEMM, or ``sparse``
+                  is set and either format is BF16
 ``ERR_FIELD``     ``stride_m1`` is above 3; ``kernel_h_m1`` or
                   ``kernel_w_m1`` is 7; ``c_in``, ``c_out``, ``in_h``,
                   ``in_w``, ``out_h`` or ``out_w`` is 0; a DWCONV's
-                  ``c_out`` differs from ``c_in``; there is more than one
-                  output pixel and ``out_pitch`` is below 4 times the
-                  output channels; a byte read or written in the
-                  scratchpad lies at or above the scratchpad size; for
-                  ``out_kind`` 1, the last byte of the output lies at or
-                  above 2^64
+                  ``c_out`` differs from ``c_in``; a DWCONV has ``sparse``
+                  set; there is more than one output pixel and
+                  ``out_pitch`` is below 4 times the output channels;
+                  ``sparse`` is set, ``c_out`` is above 1 and ``w_pitch``
+                  is below the compressed row, ``taps * ceil(C / 32) *
+                  cb``; a byte read or written in the scratchpad lies at or
+                  above the scratchpad size; for ``out_kind`` 1, the last
+                  byte of the output lies at or above 2^64
 ``ERR_ALIGN``     ``ifm_addr``, ``w_addr``, ``out_addr``, ``pixel_pitch``,
-                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32, or
-                  ``out_kind`` is 1 and ``out_mem_addr`` is not
+                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32;
+                  ``out_kind`` is 1 and ``out_mem_addr`` is not;
+                  ``sparse`` is set and ``idx_addr`` or ``idx_pitch`` is
+                  not
 ================= ========================================================
 
 The scratchpad rule of ``ERR_FIELD`` counts the input pixels that some
@@ -390,6 +415,11 @@ CONV weight scales   ``w_scale_addr + (c_out - 1) * w_scale_pitch + taps *
 DWCONV weights       ``w_addr + (taps - 1) * w_pitch + tap_bytes - 1``
 DWCONV weight scales ``w_scale_addr + (taps - 1) * w_scale_pitch + ceil(C /
                      32) - 1`` (not read for BF16)
+Sparse CONV weights  ``w_addr + (c_out - 1) * w_pitch + 32 * ceil(taps *
+                     ceil(C / 32) * cb / 32) - 1``, in place of the CONV
+                     weights
+Indices (sparse)     ``idx_addr + (c_out - 1) * idx_pitch + 4 * taps *
+                     ceil(C / 32) - 1``
 Results              ``out_addr + (out_h * out_w - 1) * out_pitch + 4 * K - 1``
 ==================== ==========================================================
 
@@ -423,7 +453,13 @@ MXINT8 x MXINT8                4         8            512
 Two MX floating-point formats  16        2            2,048
 E2M1 x E2M1                    32        1            4,096
 BF16 x BF16 (training)         4         1 (4 elem.)  512
+MXINT8 x MXINT8, sparse        4         4            1,024
+Two MX floating-point formats, 16        1            4,096
+sparse (E2M1 x E2M1 included)
 ============================== ========= ============ ===============
+
+The MACs of a sparse row are dense-equivalent: a sparse K-step covers
+twice the K positions of its products.
 
 The first K-step of a block starts only when every lane holds the whole
 block and its scale, and the K-steps of one block enter the array in

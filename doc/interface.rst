@@ -14,8 +14,9 @@ interrupt control, the error log and the counters.
 This document specifies everything that is visible at the ports and in
 memory. Its later sections cover the `Scratchpad`_, the `DMA`_, the
 operand layouts and the array (`Array`_), the number formats and the
-arithmetic (`Numerics`_), and the vector unit and quantizer
-(`Vector unit and quantizer`_).
+arithmetic (`Numerics`_), the vector unit and quantizer
+(`Vector unit and quantizer`_), the softmax (`Softmax`_) and sparse
+weights (`Sparsity`_).
 
 Builds and parameters
 ---------------------
@@ -134,9 +135,9 @@ value and fields of every register.
 =========== ==================== ====== ==========================================
 Offset      Name                 Access Description
 =========== ==================== ====== ==========================================
-0x000       ``ID``               RO     0x44560101
+0x000       ``ID``               RO     0x44560102
 0x004       ``BUILD``            RO     [0] ``TRAINING``, [1] ``SOFTMAX``,
-                                        [15:8] ``ROWS``,
+                                        [2] ``SPARSE``, [15:8] ``ROWS``,
                                         [23:16] ``COLS``, [31:24] ``BANKS``
 0x008       ``CONTROL``          RW     [0] ``ENABLE``
 0x00C       ``STATUS``           RO     [0] ``STOPPED``, [1] ``HALTED``,
@@ -390,6 +391,7 @@ Word  Bits    Field                 Meaning
                                     from ``out_addr``
 1     [9]     ``out_kind``          0 FP32 to the scratchpad, 1 FP32 to
                                     system memory (training)
+1     [10]    ``sparse``            B is 2:4 compressed
 1     [15:12] ``panel``             Panel height in 16-row stripes, 1 to 15
 1     [16]    ``trans_a``           A is stored transposed, [K][M]
                                     (training, BF16 only)
@@ -401,9 +403,13 @@ Word  Bits    Field                 Meaning
 4     [19:0]  ``a_addr``            A elements
 5     [19:0]  ``a_scale_addr``      A scales
 6     [19:0]  ``b_addr``            B elements
+6     [31:20] ``idx_addr[11:0]``    Index tensor address, low 12 bits
 7     [19:0]  ``b_scale_addr``      B scales
+7     [27:20] ``idx_addr[19:12]``   Index tensor address, high 8 bits
 8     [19:0]  ``out_addr``          C in the scratchpad (and partial sums)
+8     [31:20] ``idx_pitch[11:0]``   Bytes between index rows, low 12 bits
 9     [19:0]  ``a_pitch``           Bytes between rows of A
+9     [27:20] ``idx_pitch[19:12]``  Bytes between index rows, high 8 bits
 10    [19:0]  ``b_pitch``           Bytes between rows of B
 11    [19:0]  ``out_pitch``         Bytes between rows of C
 12    [15:0]  ``a_scale_pitch``     Bytes between rows of A scales
@@ -413,6 +419,14 @@ Word  Bits    Field                 Meaning
 
 C[m][n] is the dot product of row m of A and row n of B over K. Layouts,
 legal format pairs and the further legality rules are in `Array`_.
+
+``idx_addr`` and ``idx_pitch`` are 20-bit byte values, each split over two
+words: bits [11:0] sit in bits [31:20] of words 6 and 8, and bits [19:12]
+in bits [27:20] of words 7 and 9. Bits [31:28] of words 7 and 9 are
+reserved. With ``sparse`` 0 the index fields are ignored and not checked,
+as ``out_mem_addr`` is with ``out_kind`` 0, so they need not be 0. The
+reserved bits of words 7 and 9 are checked whatever ``sparse`` holds. The
+compressed B and the index tensor are specified in `Sparsity`_.
 
 CONV and DWCONV
 ~~~~~~~~~~~~~~~
@@ -424,6 +438,7 @@ Word  Bits    Field                 Meaning
 1     [7:4]   ``fmt_b``             Format of the weights
 1     [8]     ``acc``               As for GEMM
 1     [9]     ``out_kind``          As for GEMM
+1     [10]    ``sparse``            Weights are 2:4 compressed (CONV)
 1     [31:16] ``ifm_scale_pitch``   Bytes between input pixels' scales
 2     [2:0]   ``kernel_h_m1``       Kernel height minus 1 (up to 7x7)
 2     [6:4]   ``kernel_w_m1``       Kernel width minus 1
@@ -437,9 +452,13 @@ Word  Bits    Field                 Meaning
 5     [15:0]  ``out_h``             Output height
 5     [31:16] ``out_w``             Output width
 6     [19:0]  ``ifm_addr``          Input feature map, NHWC
+6     [31:20] ``idx_addr[11:0]``    Index tensor address, low 12 bits
 7     [19:0]  ``ifm_scale_addr``    Input scales
+7     [27:20] ``idx_addr[19:12]``   Index tensor address, high 8 bits
 8     [19:0]  ``w_addr``            Weights
+8     [31:20] ``idx_pitch[11:0]``   Bytes between index rows, low 12 bits
 9     [19:0]  ``w_scale_addr``      Weight scales
+9     [27:20] ``idx_pitch[19:12]``  Bytes between index rows, high 8 bits
 10    [19:0]  ``out_addr``          Output, FP32 (and partial sums)
 11    [19:0]  ``pixel_pitch``       Bytes between input pixels
 12    [19:0]  ``w_pitch``           Bytes between weight rows
@@ -450,7 +469,9 @@ Word  Bits    Field                 Meaning
 Input row ``oy * stride - pad + ky`` and column ``ox * stride - pad + kx``
 feed output pixel (``oy``, ``ox``) through kernel tap (``ky``, ``kx``). A
 position outside the input is zero, so padding at the bottom and right
-follows from ``out_h`` and ``out_w``. Layouts are in `Array`_.
+follows from ``out_h`` and ``out_w``. Layouts are in `Array`_. The
+``sparse`` bit and the index fields sit at the same positions as in GEMM and
+follow the same rules, and a DWCONV with ``sparse`` set is illegal.
 
 VEC, QUANT and SOFTMAX
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -744,3 +765,4 @@ You can then correct the ring, rewrite ``HEAD`` if you want, and set
 .. include:: numerics.rst
 .. include:: vq.rst
 .. include:: softmax.rst
+.. include:: sparsity.rst

@@ -109,6 +109,9 @@ fills the window still carries three bits below the accumulator's
 precision. Every
 MXINT8 product has the exponent -12 and is never truncated.
 
+A sparse block has 16 products, the stored values of `Sparsity`_ times the
+A elements that they select, and follows the same rules.
+
 The block value is
 
 ``V = S * 2^(e_max - F + s_a + s_b - 254)``
