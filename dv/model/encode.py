@@ -39,6 +39,10 @@ QUEUE_DMA = 0
 QUEUE_ARRAY = 1
 QUEUE_VQ = 2
 
+# Split of idx_addr and idx_pitch over two words each
+INDEX_LOW_BITS = 12
+INDEX_HIGH_BITS = 8
+
 ACC_ZERO = 0
 ACC_LOAD = 1
 OUT_SPM = 0
@@ -117,13 +121,15 @@ BODY_LAYOUTS = {
         ("out_pitch", 20),
         ("reserved_b_pitch", 12),
         ("b_pitch", 20),
-        ("reserved_a_pitch", 12),
+        ("reserved_idx_pitch", 4),
+        ("idx_pitch_hi", 8),
         ("a_pitch", 20),
-        ("reserved_out", 12),
+        ("idx_pitch_lo", 12),
         ("out_addr", 20),
-        ("reserved_b_scale", 12),
+        ("reserved_idx_addr", 4),
+        ("idx_addr_hi", 8),
         ("b_scale_addr", 20),
-        ("reserved_b", 12),
+        ("idx_addr_lo", 12),
         ("b_addr", 20),
         ("reserved_a_scale", 12),
         ("a_scale_addr", 20),
@@ -137,7 +143,8 @@ BODY_LAYOUTS = {
         ("trans_b", 1),
         ("trans_a", 1),
         ("panel", 4),
-        ("reserved_out_kind", 2),
+        ("reserved_out_kind", 1),
+        ("sparse", 1),
         ("out_kind", 1),
         ("acc", 1),
         ("fmt_b", 4),
@@ -153,13 +160,15 @@ BODY_LAYOUTS = {
         ("pixel_pitch", 20),
         ("reserved_out", 12),
         ("out_addr", 20),
-        ("reserved_w_scale", 12),
+        ("reserved_idx_pitch", 4),
+        ("idx_pitch_hi", 8),
         ("w_scale_addr", 20),
-        ("reserved_w", 12),
+        ("idx_pitch_lo", 12),
         ("w_addr", 20),
-        ("reserved_ifm_scale", 12),
+        ("reserved_idx_addr", 4),
+        ("idx_addr_hi", 8),
         ("ifm_scale_addr", 20),
-        ("reserved_ifm", 12),
+        ("idx_addr_lo", 12),
         ("ifm_addr", 20),
         ("out_w", 16),
         ("out_h", 16),
@@ -178,7 +187,8 @@ BODY_LAYOUTS = {
         ("kernel_h_m1", 3),
         ("ifm_scale_pitch", 16),
         ("reserved_panel", 4),
-        ("reserved_out_kind", 2),
+        ("reserved_out_kind", 1),
+        ("sparse", 1),
         ("out_kind", 1),
         ("acc", 1),
         ("fmt_b", 4),
@@ -332,6 +342,15 @@ class Descriptor:
         """Names of reserved fields that hold a nonzero value."""
         return [item.name for item in fields(self) if item.name.startswith("reserved") and getattr(self, item.name)]
 
+    @property
+    def idx_addr(self):
+        """Index tensor address of a GEMM, CONV or DWCONV, from its two parts."""
+        return self.idx_addr_lo | self.idx_addr_hi << INDEX_LOW_BITS
+
+    @property
+    def idx_pitch(self):
+        return self.idx_pitch_lo | self.idx_pitch_hi << INDEX_LOW_BITS
+
 
 def _make_class(class_name, kind, opcode, **defaults):
     annotations = {}
@@ -443,6 +462,20 @@ def rowscale_descriptor(rowscale, rows, cols, src_addr, dst_addr, stats_addr, **
     fields.setdefault("src_pitch", pitch)
     fields.setdefault("dst_pitch", pitch)
     return Vec(rowscale=rowscale, rows=rows, cols=cols, src_addr=src_addr, dst_addr=dst_addr, stats_addr=stats_addr, **fields)
+
+
+def index_fields(idx_addr, idx_pitch):
+    """Descriptor fields that hold a 20-bit index address and pitch, for sparse GEMM and CONV."""
+    low = (1 << INDEX_LOW_BITS) - 1
+    for value in (idx_addr, idx_pitch):
+        if value < 0 or value >> (INDEX_LOW_BITS + INDEX_HIGH_BITS):
+            raise ValueError(f"index address or pitch {value} does not fit 20 bits")
+    return dict(
+        idx_addr_lo=idx_addr & low,
+        idx_addr_hi=idx_addr >> INDEX_LOW_BITS,
+        idx_pitch_lo=idx_pitch & low,
+        idx_pitch_hi=idx_pitch >> INDEX_LOW_BITS,
+    )
 
 
 def signal_fields(sem):
