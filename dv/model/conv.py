@@ -3,7 +3,7 @@
 import numpy as np
 
 from . import formats as fm
-from . import gemm, pe
+from . import gemm, pe, sparse
 from .errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_RESERVED, ERR_TRAINING, DescriptorError, ExecutionError
 from .footprint import Footprint
 
@@ -49,6 +49,11 @@ def _rows(addr, pitch, indices, nbytes):
     return [(addr + int(i) * pitch, addr + int(i) * pitch + nbytes) for i in indices]
 
 
+def sparse_blocks(desc):
+    """Compressed blocks of a sparse weight row: every tap's channel blocks."""
+    return taps(desc) * channel_blocks(desc)
+
+
 def read_ranges(desc, ctx):
     """Scratchpad ranges read: the pixels some output uses, the weights and their scales."""
     used = np.unique(source_pixels(desc))
@@ -62,6 +67,11 @@ def read_ranges(desc, ctx):
         reads += _rows(desc.w_addr, desc.w_pitch, range(taps(desc)), weight_bytes)
         if desc.fmt_b != fm.FMT_BF16:
             reads += _rows(desc.w_scale_addr, desc.w_scale_pitch, range(taps(desc)), nb)
+    elif desc.sparse:
+        blocks = sparse_blocks(desc)
+        reads += _rows(desc.w_addr, desc.w_pitch, range(desc.c_out), sparse.row_read_bytes(desc.fmt_b, blocks))
+        reads += _rows(desc.w_scale_addr, desc.w_scale_pitch, range(desc.c_out), blocks)
+        reads += _rows(desc.idx_addr, desc.idx_pitch, range(desc.c_out), sparse.index_row_bytes(blocks))
     else:
         reads += _rows(desc.w_addr, desc.w_pitch, range(desc.c_out), taps(desc) * weight_bytes)
         if desc.fmt_b != fm.FMT_BF16:
@@ -81,6 +91,10 @@ def check(desc, ctx):
         raise DescriptorError(ERR_TRAINING, "out=mem or BF16")
     if desc.fmt_a >= fm.FMT_FP32 or desc.fmt_b >= fm.FMT_FP32 or not pe.legal_pair(desc.fmt_a, desc.fmt_b):
         raise DescriptorError(ERR_FORMAT, "format pair")
+    if desc.sparse and fm.FMT_BF16 in (desc.fmt_a, desc.fmt_b):
+        raise DescriptorError(ERR_FORMAT, "sparse with BF16")
+    if desc.sparse and _depthwise(desc, ctx):
+        raise DescriptorError(ERR_FIELD, "sparse DWCONV")
     if desc.stride_m1 > 3:
         raise DescriptorError(ERR_FIELD, "stride above 4")
     if desc.kernel_h_m1 > 6 or desc.kernel_w_m1 > 6:
@@ -91,6 +105,8 @@ def check(desc, ctx):
         raise DescriptorError(ERR_FIELD, "depthwise c_out differs from c_in")
     if desc.out_h * desc.out_w > 1 and desc.out_pitch < 4 * output_channels(desc, ctx):
         raise DescriptorError(ERR_FIELD, "result rows overlap")
+    if desc.sparse and desc.c_out > 1 and desc.w_pitch < sparse.row_bytes(desc.fmt_b, sparse_blocks(desc)):
+        raise DescriptorError(ERR_FIELD, "w_pitch below the compressed row")
     ranges = read_ranges(desc, ctx)
     if desc.out_kind == 0 or desc.acc:
         ranges += result_ranges(desc, ctx)
@@ -103,6 +119,8 @@ def check(desc, ctx):
             raise DescriptorError(ERR_ALIGN, "address or pitch not a multiple of 32")
     if desc.out_kind and desc.out_mem_addr % 32:
         raise DescriptorError(ERR_ALIGN, "out_mem_addr not a multiple of 32")
+    if desc.sparse and (desc.idx_addr % 32 or desc.idx_pitch % 32):
+        raise DescriptorError(ERR_ALIGN, "idx_addr or idx_pitch not a multiple of 32")
 
 
 def footprint(desc, ctx):
@@ -231,7 +249,27 @@ def _read_weights(desc, ctx):
     return np.array(codes), np.array(scales), np.array(defined)
 
 
+def _read_sparse_weights(desc, ctx):
+    """Stored values (c_out, blocks * 16) with channels past c_in zeroed, index words, scales and a defined flag per row.
+
+    A row is defined when every stored value of a group that starts below
+    c_in is defined, with its index word and scale.
+    """
+    blocks = sparse_blocks(desc)
+    values, words, scales, defined = gemm.read_sparse_rows(
+        ctx.spm, desc.fmt_b, desc.w_addr, desc.w_pitch, desc.w_scale_addr, desc.w_scale_pitch, desc.idx_addr, desc.idx_pitch, desc.c_out, blocks
+    )
+    segment = channel_blocks(desc) * fm.MX_BLOCK
+    values = np.where(sparse.keep_below(words, desc.c_in, segment), values, 0)
+    slot = np.arange(values.shape[1])
+    group_start = (fm.MX_BLOCK * (slot // sparse.STORED_PER_BLOCK) + sparse.GROUP * (slot % sparse.STORED_PER_BLOCK // 2)) % segment
+    needed = group_start < desc.c_in
+    return values, words, scales, (defined | ~needed).all(axis=1)
+
+
 def _conv_result(desc, ctx, a_codes, a_scales, a_defined, gather):
+    if desc.sparse:
+        return _sparse_conv_result(desc, ctx, a_codes, a_scales, a_defined, gather)
     w_codes, w_scales, w_defined = _read_weights(desc, ctx)
 
     # Lay out K as taps, then the channel blocks of each tap
@@ -243,6 +281,17 @@ def _conv_result(desc, ctx, a_codes, a_scales, a_defined, gather):
         w_row_scales = w_scales
     init, init_defined = _initial(desc, ctx, desc.c_out) if desc.acc else (None, True)
     result = gemm.compute(desc.fmt_a, desc.fmt_b, a_rows, w_codes, a_row_scales, w_row_scales, init)
+    defined = a_row_defined[:, None] & w_defined[None, :] & init_defined
+    return result, defined
+
+
+def _sparse_conv_result(desc, ctx, a_codes, a_scales, a_defined, gather):
+    w_values, w_words, w_scales, w_defined = _read_sparse_weights(desc, ctx)
+    a_rows = a_codes[gather].reshape(gather.shape[0], -1)
+    a_row_defined = a_defined[gather].all(axis=(1, 2))
+    a_row_scales = a_scales[gather].reshape(gather.shape[0], -1)
+    init, init_defined = _initial(desc, ctx, desc.c_out) if desc.acc else (None, True)
+    result = gemm.compute_sparse(desc.fmt_a, desc.fmt_b, a_rows, w_values, w_words, a_row_scales, w_scales, init)
     defined = a_row_defined[:, None] & w_defined[None, :] & init_defined
     return result, defined
 

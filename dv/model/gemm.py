@@ -4,6 +4,7 @@ import numpy as np
 
 from . import formats as fm
 from . import pe
+from . import sparse
 from .errors import (
     ERR_ALIGN,
     ERR_FIELD,
@@ -71,6 +72,8 @@ def element_ranges(desc, side):
     fmt, addr, pitch, _, _, rows, transposed = _operand(desc, side)
     if transposed:
         return _rows(addr, pitch, desc.k, transposed_read_bytes(rows))
+    if side == "b" and desc.sparse:
+        return _rows(addr, pitch, rows, sparse.row_read_bytes(fmt, blocks_per_row(fmt, desc.k)))
     return _rows(addr, pitch, rows, row_read_bytes(fmt, desc.k))
 
 
@@ -81,9 +84,16 @@ def scale_ranges(desc, side):
     return _rows(scale_addr, scale_pitch, rows, blocks_per_row(fmt, desc.k))
 
 
+def index_ranges(desc):
+    """Index rows of a sparse B, none when sparse is 0."""
+    if not desc.sparse:
+        return []
+    return _rows(desc.idx_addr, desc.idx_pitch, desc.n, sparse.index_row_bytes(blocks_per_row(desc.fmt_b, desc.k)))
+
+
 def operand_ranges(desc):
-    """Scratchpad ranges read for A, B and their scales."""
-    return element_ranges(desc, "a") + element_ranges(desc, "b") + scale_ranges(desc, "a") + scale_ranges(desc, "b")
+    """Scratchpad ranges read for A, B, their scales and the indices of a sparse B."""
+    return element_ranges(desc, "a") + element_ranges(desc, "b") + scale_ranges(desc, "a") + scale_ranges(desc, "b") + index_ranges(desc)
 
 
 def result_ranges(desc, base):
@@ -99,10 +109,14 @@ def check(desc, ctx):
         raise DescriptorError(ERR_FORMAT, "format pair")
     if (desc.trans_a and desc.fmt_a != fm.FMT_BF16) or (desc.trans_b and desc.fmt_b != fm.FMT_BF16):
         raise DescriptorError(ERR_FORMAT, "transposed operand not BF16")
+    if desc.sparse and (fm.FMT_BF16 in (desc.fmt_a, desc.fmt_b) or desc.trans_a or desc.trans_b):
+        raise DescriptorError(ERR_FORMAT, "sparse with BF16 or a transposed operand")
     if desc.m == 0 or desc.n == 0 or desc.k == 0 or desc.panel == 0:
         raise DescriptorError(ERR_FIELD, "empty dimension or panel")
     if desc.m > 1 and desc.out_pitch < 4 * desc.n:
         raise DescriptorError(ERR_FIELD, "result rows overlap")
+    if desc.sparse and desc.n > 1 and desc.b_pitch < sparse.row_bytes(desc.fmt_b, blocks_per_row(desc.fmt_b, desc.k)):
+        raise DescriptorError(ERR_FIELD, "b_pitch below the compressed row")
     ranges = operand_ranges(desc)
     if desc.out_kind == 0 or desc.acc:
         ranges += result_ranges(desc, desc.out_addr)
@@ -115,6 +129,8 @@ def check(desc, ctx):
             raise DescriptorError(ERR_ALIGN, "address or pitch not a multiple of 32")
     if desc.out_kind and desc.out_mem_addr % 32:
         raise DescriptorError(ERR_ALIGN, "out_mem_addr not a multiple of 32")
+    if desc.sparse and (desc.idx_addr % 32 or desc.idx_pitch % 32):
+        raise DescriptorError(ERR_ALIGN, "idx_addr or idx_pitch not a multiple of 32")
 
 
 def footprint(desc, ctx):
@@ -136,7 +152,7 @@ def undefined_result(desc):
         return False
     bounds = lambda ranges: (min(lo for lo, _ in ranges), max(hi for _, hi in ranges))
     result = bounds(result_ranges(desc, desc.out_addr))
-    reads = [element_ranges(desc, "a"), element_ranges(desc, "b"), scale_ranges(desc, "a"), scale_ranges(desc, "b")]
+    reads = [element_ranges(desc, "a"), element_ranges(desc, "b"), scale_ranges(desc, "a"), scale_ranges(desc, "b"), index_ranges(desc)]
     return any(lo < result[1] and result[0] < hi for lo, hi in map(bounds, filter(None, reads)))
 
 
@@ -172,6 +188,67 @@ def read_transposed(spm, addr, pitch, rows, k):
         codes[:, step] = np.frombuffer(spm.read(start, 2 * rows), dtype="<u2")
         defined &= spm.defined_mask(start, 2 * rows).reshape(rows, 2).all(axis=1)
     return codes, None, defined
+
+
+def read_sparse_rows(spm, fmt, addr, pitch, scale_addr, scale_pitch, idx_addr, idx_pitch, rows, blocks):
+    """Stored values (rows, blocks * 16), index words, scales and a defined flag per stored value.
+
+    Nothing is zeroed here; the caller zeroes the stored values past K.
+    """
+    count = blocks * sparse.STORED_PER_BLOCK
+    nbytes = sparse.row_bytes(fmt, blocks)
+    bits = fm.element_bits(fmt)
+    first_byte = np.arange(count) * bits // 8
+    last_byte = (np.arange(count) * bits + bits - 1) // 8
+    values = np.zeros((rows, count), dtype=np.int64)
+    words = np.zeros((rows, blocks), dtype=np.int64)
+    scales = np.zeros((rows, blocks), dtype=np.int64)
+    defined = np.ones((rows, count), dtype=bool)
+    index_bytes = sparse.index_row_bytes(blocks)
+    for row in range(rows):
+        start = addr + row * pitch
+        values[row] = fm.unpack_elements(fmt, spm.read(start, nbytes), count)
+        byte_defined = spm.defined_mask(start, nbytes)
+        defined[row] = byte_defined[first_byte] & byte_defined[last_byte]
+        index_start = idx_addr + row * idx_pitch
+        words[row] = sparse.read_index_words(spm.read(index_start, index_bytes), blocks)
+        defined[row] &= np.repeat(spm.defined_mask(index_start, index_bytes).reshape(blocks, -1).all(axis=1), sparse.STORED_PER_BLOCK)
+        scale_start = scale_addr + row * scale_pitch
+        scales[row] = np.frombuffer(spm.read(scale_start, blocks), dtype=np.uint8)
+        defined[row] &= np.repeat(spm.defined_mask(scale_start, blocks), sparse.STORED_PER_BLOCK)
+    return values, words, scales, defined
+
+
+def read_sparse_b(spm, desc):
+    """Stored values of a sparse B with those at or past K zeroed, index words, scales and defined flags.
+
+    A row is defined when every stored value of a group that starts below K
+    is defined, with its index word and scale.
+    """
+    blocks = blocks_per_row(desc.fmt_b, desc.k)
+    values, words, scales, defined = read_sparse_rows(
+        spm, desc.fmt_b, desc.b_addr, desc.b_pitch, desc.b_scale_addr, desc.b_scale_pitch, desc.idx_addr, desc.idx_pitch, desc.n, blocks
+    )
+    values = np.where(sparse.keep_below(words, desc.k), values, 0)
+    slot = np.arange(values.shape[1])
+    group_start = fm.MX_BLOCK * (slot // sparse.STORED_PER_BLOCK) + sparse.GROUP * (slot % sparse.STORED_PER_BLOCK // 2)
+    needed = group_start < desc.k
+    return values, words, scales, (defined | ~needed).all(axis=1)
+
+
+def compute_sparse(fmt_a, fmt_b, a_codes, b_values, b_words, a_scales, b_scales, init=None):
+    """C[m][n] FP32 bits of dense A rows against sparse B rows, in chunks of rows of A."""
+    rows_a, k = a_codes.shape
+    rows_b = b_values.shape[0]
+    out = np.zeros((rows_a, rows_b), dtype=np.uint32)
+    step = max(1, CHUNK_PRODUCTS // max(1, rows_b * k))
+    for first in range(0, rows_a, step):
+        last = min(rows_a, first + step)
+        a = a_codes[first:last, None, :]
+        sa = a_scales[first:last, None, :]
+        start = None if init is None else init[first:last]
+        out[first:last] = sparse.dot(fmt_a, fmt_b, a, b_values[None], b_words[None], sa, b_scales[None], start).bits
+    return out
 
 
 def read_side(spm, desc, side):
@@ -243,7 +320,10 @@ def faults(desc, ctx):
 
 def execute(desc, ctx):
     a_codes, a_scales, a_defined = read_side(ctx.spm, desc, "a")
-    b_codes, b_scales, b_defined = read_side(ctx.spm, desc, "b")
+    if desc.sparse:
+        b_values, b_words, b_scales, b_defined = read_sparse_b(ctx.spm, desc)
+    else:
+        b_codes, b_scales, b_defined = read_side(ctx.spm, desc, "b")
     defined = a_defined[:, None] & b_defined[None, :]
 
     init = None
@@ -254,7 +334,10 @@ def execute(desc, ctx):
             init[row] = np.frombuffer(ctx.spm.read(start, 4 * desc.n), dtype=np.uint32)
             defined[row] &= ctx.spm.defined_mask(start, 4 * desc.n).reshape(desc.n, 4).all(axis=1)
 
-    result = compute(desc.fmt_a, desc.fmt_b, a_codes, b_codes, a_scales, b_scales, init)
+    if desc.sparse:
+        result = compute_sparse(desc.fmt_a, desc.fmt_b, a_codes, b_values, b_words, a_scales, b_scales, init)
+    else:
+        result = compute(desc.fmt_a, desc.fmt_b, a_codes, b_codes, a_scales, b_scales, init)
     if undefined_result(desc):
         defined[:] = False
 

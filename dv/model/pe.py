@@ -111,13 +111,15 @@ def _products(fmt_a, fmt_b, a_codes, b_codes):
     )
 
 
-def block_values(fmt_a, fmt_b, a_codes, b_codes, a_scales=None, b_scales=None):
+def block_values(fmt_a, fmt_b, a_codes, b_codes, a_scales=None, b_scales=None, size=None):
     """Exact value of every block, as float64 (NaN and infinities included).
 
     a_codes and b_codes have shape (..., K) with K a multiple of the block
-    size. Scales have shape (..., K / 32) and are ignored for BF16.
+    size. Scales have shape (..., K / size) and are ignored for BF16. size
+    defaults to the block of the pair; a sparse block passes its 16 stored
+    products with size 16.
     """
-    size = block_size(fmt_a, fmt_b)
+    size = block_size(fmt_a, fmt_b) if size is None else size
     a_codes = np.asarray(a_codes, dtype=np.int64)
     b_codes = np.asarray(b_codes, dtype=np.int64)
     shape = a_codes.shape[:-1] + (a_codes.shape[-1] // size, size)
