@@ -15,8 +15,12 @@ def gamma(k):
     return k * UNIT_ROUNDOFF / (1 - k * UNIT_ROUNDOFF)
 
 
-def pair_terms(fmt_a, fmt_b, depthwise=False):
-    """(block size, F, truncatable products per block) of a format pair."""
+def pair_terms(fmt_a, fmt_b, depthwise=False, sparse=False):
+    """(block size, F, truncatable products per block) of a format pair.
+
+    A sparse block of an MX floating-point pair has 16 stored products, so
+    at most 15 are truncated.
+    """
     frac = 22 - SIGNIFICAND_BITS[fmt_a] - SIGNIFICAND_BITS[fmt_b]
     if depthwise:
         return 1, frac, 0
@@ -24,7 +28,7 @@ def pair_terms(fmt_a, fmt_b, depthwise=False):
         return 4, frac, 3
     if fmt_a == 0:
         return 32, frac, 0
-    return 32, frac, 31
+    return 32, frac, 15 if sparse else 31
 
 
 def exact_sums(products, init):
@@ -32,7 +36,7 @@ def exact_sums(products, init):
     return np.array([math.fsum([float(c)] + list(row)) for c, row in zip(init, products)])
 
 
-def bounds(fmt_a, fmt_b, a_values, b_values, init=None, depthwise=False):
+def bounds(fmt_a, fmt_b, a_values, b_values, init=None, depthwise=False, sparse=False):
     """Error bound of every output and its float64 reference D.
 
     a_values and b_values are the dequantized elements (scales applied), shape
@@ -42,7 +46,7 @@ def bounds(fmt_a, fmt_b, a_values, b_values, init=None, depthwise=False):
     a_values = np.asarray(a_values, dtype=np.float64)
     b_values = np.asarray(b_values, dtype=np.float64)
     rows, k = a_values.shape
-    size, frac, truncatable = pair_terms(fmt_a, fmt_b, depthwise)
+    size, frac, truncatable = pair_terms(fmt_a, fmt_b, depthwise, sparse)
     init = np.zeros(rows) if init is None else np.asarray(init, dtype=np.float64)
     products = a_values * b_values
     blocks = k // size
@@ -53,7 +57,7 @@ def bounds(fmt_a, fmt_b, a_values, b_values, init=None, depthwise=False):
     return truncation + rounding + subnormal, exact_sums(products, init)
 
 
-def check(fmt_a, fmt_b, result, a_values, b_values, init=None, depthwise=False):
+def check(fmt_a, fmt_b, result, a_values, b_values, init=None, depthwise=False, sparse=False):
     """Outputs that break the bound, as a list of (row, error, bound).
 
     Outputs whose inputs hold Inf or NaN, or whose result is not finite, are
@@ -70,7 +74,7 @@ def check(fmt_a, fmt_b, result, a_values, b_values, init=None, depthwise=False):
     safe_a = np.where(scope[:, None], a_values, 0.0)
     safe_b = np.where(scope[:, None], b_values, 0.0)
     safe_init = None if init is None else np.where(scope, init, 0.0)
-    bound, reference = bounds(fmt_a, fmt_b, safe_a, safe_b, safe_init, depthwise)
+    bound, reference = bounds(fmt_a, fmt_b, safe_a, safe_b, safe_init, depthwise, sparse)
     error = np.abs(result - reference)
     bad = scope & ~(error <= bound)
     failures = [(int(row), float(error[row]), float(bound[row])) for row in np.nonzero(bad)[0]]

@@ -20,3 +20,10 @@ model_softmax_subnormal_KIND := pytest
 model_softmax_subnormal_FILES := dv/tests/model/known_softmax_subnormal.py
 model_softmax_subnormal_DIR := dv/tests/model
 model_softmax_subnormal_TIMEOUT := 300
+
+# Sparse GEMM and CONV: layouts, arithmetic, legality and the accuracy targets
+TESTS += model_sparse
+model_sparse_KIND := pytest
+model_sparse_FILES := dv/tests/model/sparse_tests.py
+model_sparse_DIR := dv/tests/model
+model_sparse_TIMEOUT := 900
