@@ -13,8 +13,9 @@ DWCONV`_). Sparsity is in both builds, and ``BUILD.SPARSE`` reads 1.
 Every MX element format and MXINT8 can be compressed, paired with A exactly
 as in a dense descriptor. A is read as in a dense descriptor, and so are the
 scales of both operands: one E8M0 byte per 32 positions of B, at the same
-addresses as for the uncompressed B. You compress the weights in software.
-The engine reads compressed weights and never writes them.
+addresses as for the uncompressed B. Every other field keeps its meaning,
+``acc=load`` and ``out_kind`` 1 included. You compress the weights in
+software. The engine reads compressed weights and never writes them.
 
 Compressed B rows
 ~~~~~~~~~~~~~~~~~
@@ -49,8 +50,7 @@ An FP6 block can therefore straddle two 32-byte words. Rows start on
 32-byte boundaries, since ``b_pitch`` is a multiple of 32, and a lane reads
 a compressed row in whole words from its first word up to the word that
 holds the last byte of its last block, ``32 * ceil(ceil(K / 32) * cb / 32)``
-bytes, where ``cb`` is the compressed block size of the table. When N is
-above 1, ``b_pitch`` must be at least ``ceil(K / 32) * cb``.
+bytes, where ``cb`` is the compressed block size of the table.
 
 Indices
 ~~~~~~~
@@ -72,10 +72,8 @@ Bits       Stored value  Group
 [31:30]    15            7
 ========== ============= =============
 
-An index row holds ``4 * ceil(K / 32)`` bytes. ``idx_addr`` and
-``idx_pitch`` must be multiples of 32. Any ``idx_pitch`` that is a multiple
-of 32 is legal, 0 included, in which case every row of B uses the same
-indices.
+An index row holds ``4 * ceil(K / 32)`` bytes. ``idx_pitch`` can be 0,
+in which case every row of B uses the same indices.
 
 Sparse CONV weights
 ~~~~~~~~~~~~~~~~~~~
@@ -91,10 +89,11 @@ blocks, and it is read the same way, as ``32 * ceil(taps * nb * cb / 32)``
 bytes. Stored value ``k`` of that block multiplies channel ``32j + 4 *
 floor(k / 2) + i_k`` of the tap's input pixel. The scales keep their dense
 layout, one byte per block at ``w_scale_addr + o * w_scale_pitch + t * nb +
-j``. When ``c_out`` is above 1, ``w_pitch`` must be at least ``taps * nb *
-cb``.
+j``.
 
-DWCONV has no sparse form.
+DWCONV has no sparse form. The legality rules that sparse descriptors add,
+with their error codes, and the index range of their footprints are given
+with the rules of GEMM and CONV in `Array`_.
 
 Arithmetic
 ~~~~~~~~~~
@@ -168,10 +167,10 @@ tile ``taps * ceil(C / 32)`` times that. ``ARRAY_STEPS`` counts sparse
 K-steps. Sparse and dense tiles follow each other without draining the
 array.
 
-The rate requirements below are measured as `array rate`_ counts busy
-cycles (the K-steps between the first and the last K-step of the
-descriptor, over the cycles between them), except for the target-4 job,
-which is counted as target 4 counts it.
+The GEMM rate requirements below count busy cycles as `array rate`_ does
+(the K-steps between the first and the last K-step of the descriptor, over
+the cycles between them). The target-4 job is counted as target 4 counts
+it, and the CONV by its cycles from issue to the engine to retirement.
 
 ==================================== ========================================= ========================
 Case                                 Conditions                                Requirement
@@ -185,8 +184,9 @@ Sparse MXINT8 GEMM, K = 1,024        As above                                  A
 Target-4 job with 2:4 B (E4M3,       200-cycle reads, 10% random R stalls,     At most 19,275 cycles,
 M = N = 256, K = 1,024)              counted from the first operand read       1/0.85 of the sparse
                                      request to the last store's B response    ideal of 16,384
-3x3 MXFP8 CONV, C = 128              Sparse against the same CONV dense        At least 1.6 times the
-                                                                               dense rate
+3x3 MXFP8 CONV, C = 128              E4M3 x E4M3 in the array testbench as     Sparse at least 1.6
+                                     above, 16 by 16 output pixels, stride 1,  times as fast as the
+                                     pad 1, ``c_out`` = 64                     same CONV dense
 ==================================== ========================================= ========================
 
 Every dense rate figure of the earlier sections stays a requirement.
