@@ -282,8 +282,9 @@ row that covers them.
 The GEMM footprint that the command processor compares is the union of the
 A and B rows as read (for a transposed operand, the range above), both
 scale ranges, the index range when ``sparse`` is set and, for
-``acc=load``, the C range in the scratchpad on the read side, and the C range on the write side, in the scratchpad or, for
-``out_kind`` 1, in system memory. Each range runs from the first byte of
+``acc=load``, the C range in the scratchpad on the read side, and the C
+range on the write side, in the scratchpad or, for ``out_kind`` 1, in
+system memory. Each range runs from the first byte of
 the first row to the last byte of the last row.
 
 Tile walk
