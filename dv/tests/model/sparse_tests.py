@@ -350,6 +350,27 @@ def test_stored_values_past_k_are_zeroed(pair, k):
     assert np.isfinite(clean[0].view(np.float32)).all()
 
 
+def test_acc_load_and_results_in_system_memory():
+    """A sparse GEMM continues a partial sum and stores to system memory as the dense one does (training build)."""
+    fmt = fm.FMT_E4M3
+    rng = np.random.default_rng(9)
+    k = 96
+    operand = Operand(fmt, 10, k, rng)
+    bench = GemmBench(fmt, fmt, random_a(fmt, 7, k, rng), rng.integers(120, 134, (7, blocks_of(k))), operand, k, training=True)
+    start = rng.standard_normal((7, bench.out_pitch // 4)).astype(np.float32).tobytes()
+    for addr in (C_ADDR, D_ADDR):
+        bench.npu.spm.write(addr, start)
+    out_mem = 0x2_0000_0000
+    result = bench.run(bench.descriptor(acc=1), bench.descriptor(sparse_b=False, out_addr=D_ADDR, acc=1),
+                       bench.descriptor(out_kind=1, out_mem_addr=out_mem), bench.descriptor(sparse_b=False, out_kind=1, out_mem_addr=out_mem + 0x1000))
+    assert result.status == er.STATUS_OK, result
+    assert np.array_equal(bench.output(C_ADDR), bench.output(D_ADDR))
+    stored = [bench.npu.mem.read(out_mem + base + row * bench.out_pitch, 4 * bench.n) for base in (0, 0x1000) for row in range(bench.m)]
+    assert all(bench.npu.mem.defined_mask(out_mem + row * bench.out_pitch, 4 * bench.n).all() for row in range(bench.m))
+    assert stored[: bench.m] == stored[bench.m :]
+    assert any(any(word) for word in stored)
+
+
 def test_index_fields_ignored_without_sparse():
     """With sparse 0, misaligned index fields that point past the scratchpad change nothing."""
     rng = np.random.default_rng(5)
@@ -472,6 +493,16 @@ def test_sparse_conv_against_onnxruntime(name):
     print(f"{name}: {checked} outputs within the bound around onnxruntime")
     assert checked == sparse_out.size
     assert failures == []
+
+
+def test_sparse_conv_acc_load():
+    bench = ConvBench(*CONV_CASES["c32_3x3_stride2_fp8"], seed=4)
+    start = np.random.default_rng(4).standard_normal((bench.out_h * bench.out_w, bench.out_pitch // 4)).astype(np.float32).tobytes()
+    for addr in (bench.OUT, bench.DENSE_OUT):
+        bench.npu.spm.write(addr, start)
+    bench.sparse_desc.acc = bench.dense_desc.acc = 1
+    sparse_out, dense_out = bench.run()
+    assert np.array_equal(sparse_out, dense_out)
 
 
 @pytest.mark.parametrize("name", ["c3_3x3_stride2", "c40_7x7_stride4"])
