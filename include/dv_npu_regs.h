@@ -54,8 +54,8 @@
 #define DV_NPU_ARRAY_STEPS_HI_ACCESS  "RW"
 
 /* Reset values; BUILD is shown for the shipped inference build */
-#define DV_NPU_ID_RESET               0x44560102u
-#define DV_NPU_BUILD_RESET            0x20081006u
+#define DV_NPU_ID_RESET               0x44560101u
+#define DV_NPU_BUILD_RESET            0x20081002u
 #define DV_NPU_CONTROL_RESET          0x00000000u
 #define DV_NPU_STATUS_RESET           0x00000001u
 #define DV_NPU_RING_BASE_LO_RESET     0x00000000u
