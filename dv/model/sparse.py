@@ -215,7 +215,7 @@ def block_values(fmt_a, fmt_b, a_codes, values, words, a_scales, b_scales):
     selected, values = np.broadcast_arrays(selected, values)
     blocks = pe.block_values(fmt_a, fmt_b, selected, values, a_scales, b_scales, size=STORED_PER_BLOCK)
 
-    # An unselected NaN or Inf A element is NaN or Inf times a zero weight
+    # Treat an unselected NaN or Inf A element as NaN or Inf times a zero weight
     _, _, _, nan, inf = fm.decompose(fmt_a, a_codes)
     special = (nan | inf) & unselected(words)
     special = special.reshape(special.shape[:-1] + (-1, fm.MX_BLOCK)).any(axis=-1)

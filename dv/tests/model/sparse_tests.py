@@ -10,7 +10,7 @@ import numerics_reference as reference
 import targets
 from checks import accuracy, codecs
 from checks import conv as conv_check
-from model import gemm, quant, sparse
+from model import conv, gemm, quant, sparse
 from model import encode as enc
 from model import errors as er
 from model import formats as fm
@@ -21,7 +21,7 @@ PAIRS = [(fm.FMT_MXINT8, fm.FMT_MXINT8)] + [(a, b) for a in FLOAT_MX for b in FL
 A_ADDR, A_SCALE, B_ADDR, B_SCALE, IDX_ADDR, DENSE_ADDR, C_ADDR, D_ADDR = 0x00000, 0x20000, 0x28000, 0x38000, 0x3C000, 0x40000, 0x80000, 0xC0000
 SPM_BYTES = 1 << 20
 
-# Stored value k of a block multiplies position 4 * (k // 2) + index of the block
+# Group of each stored value of a block
 SLOT_GROUP = np.arange(16) // 2
 
 
@@ -209,7 +209,7 @@ def test_sparse_equals_dense_on_decompressed_b(pair, k):
     sparse_c, dense_c = bench.sparse_and_dense()
     assert np.array_equal(sparse_c, dense_c)
 
-    # The specials reach the selected and the unselected path, and an unselected one gives NaN
+    # Check that the specials reach both paths and that an unselected one gives NaN
     selected = unselected = 0
     values = sparse_c.view(np.float32)
     for row, position, _ in placed:
@@ -243,7 +243,7 @@ def test_inf_at_unselected_position_gives_nan():
     values = sparse_c.view(np.float32)
     assert np.isnan(values[0, 0]) and np.isinf(values[0, 1])
 
-    # A finite element there leaves both columns finite
+    # Replace the Inf with a finite element
     a_codes[0, 2] = 0x3C
     bench = GemmBench(fmt_a, fmt_b, a_codes, np.full((1, 2), 127), operand, k)
     assert np.isfinite(bench.sparse_and_dense()[0].view(np.float32)).all()
@@ -762,8 +762,6 @@ def test_gemm_footprint_holds_the_index_rows():
 
 
 def test_conv_footprint_holds_the_index_rows():
-    from model import conv
-
     ctx = SimpleNamespace(opcodes=enc)
     desc = enc.Conv(**conv_fields())
     reads = conv.footprint(desc, ctx).spm_read
