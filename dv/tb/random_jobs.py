@@ -7,7 +7,7 @@ import numpy as np
 from model import encode as enc
 from model import formats as fm
 from model import gemm as model_gemm
-from model import quant
+from model import quant, sparse
 from model.memory import RESP_DECERR, RESP_SLVERR
 
 from .env import dma_load, dma_store, wait
@@ -35,7 +35,9 @@ class Features:
     errors is the share of jobs that get a fault. softmax adds a SOFTMAX
     task, with or without a VEC row scale behind it, to jobs that have two
     semaphores left. Its draws come from a generator of their own, so the
-    other tasks of each job stay as they are without it.
+    other tasks of each job stay as they are without it. sparse adds a
+    sparse GEMM or CONV task to jobs that have two semaphores left after
+    the others, from a generator of its own in the same way.
     """
 
     training: bool = False
@@ -44,6 +46,7 @@ class Features:
     errors: float = 0.3
     watchdog: bool = True
     softmax: bool = False
+    sparse: bool = False
 
 
 class Allocator:
@@ -95,6 +98,7 @@ class JobGenerator:
         self.jobs = 0
         self.errors_planned = []
         self.softmax_rng = np.random.default_rng([int(getattr(env, "seed", 0)) & 0xFFFFFFFF, source_base >> 20, 0x50F7])
+        self.sparse_rng = np.random.default_rng([int(getattr(env, "seed", 0)) & 0xFFFFFFFF, source_base >> 20, 0x5A45])
 
     # Helpers
 
@@ -571,6 +575,173 @@ class JobGenerator:
             body.insert(int(place) + offset, desc)
         notes.append(task.label)
 
+    def pruned_codes(self, fmt, rows, cols):
+        """Student-t values with the two largest of every four along a row kept, quantized to fmt."""
+        values = self.rng.standard_t(3, (rows, cols))
+        padded = np.zeros((rows, ceil_div(cols, 4) * 4))
+        padded[:, :cols] = values
+        groups = padded.reshape(rows, -1, 4)
+        order = np.argsort(-np.abs(groups), axis=-1, kind="stable")
+        keep = np.zeros(groups.shape, dtype=bool)
+        np.put_along_axis(keep, order[..., :2], True, axis=-1)
+        pruned = np.where(keep, groups, 0.0).reshape(rows, -1)[:, :cols]
+        codes, scales, _ = quant.quantize_matrix(fmt, pruned.astype(np.float32))
+        return codes, scales
+
+    def compressed_rows(self, task, fmt, codes, scales, limit, segment, sem, shared=False):
+        """Load compressed rows, index rows and scales; returns the descriptor fields.
+
+        Stored values at or past limit (within each segment) get random
+        codes, which the array must replace by zero. With shared, every row
+        takes the indices of the first row (idx_pitch 0), which is legal
+        whatever the stored values hold.
+        """
+        operand = sparse.compress_operand(fmt, codes, scales)
+        rows, blocks = operand.words.shape
+        keep = sparse.keep_below(operand.words, limit, segment)
+        values = np.where(keep, operand.values, self.rng.integers(0, 1 << fm.element_bits(fmt), operand.values.shape))
+        read = sparse.row_read_bytes(fmt, blocks)
+        pitch = 0 if rows == 1 and self.coin(0.2) else read + 32 * self.randint(0, 1)
+        image = self.garbage((rows - 1) * pitch + read)
+        for row in range(rows):
+            packed = fm.pack_elements(fmt, values[row])
+            image[row * pitch : row * pitch + len(packed)] = packed
+        b_addr = self.put(task, image, sem=sem)
+        index_bytes = sparse.index_row_bytes(blocks)
+        idx_pitch = 0 if shared else words(index_bytes) + 32 * self.randint(0, 1)
+        index_rows = 1 if shared else rows
+        image = self.garbage((index_rows - 1) * idx_pitch + index_bytes)
+        for row in range(index_rows):
+            image[row * idx_pitch : row * idx_pitch + index_bytes] = sparse.index_bytes(operand.words[row])
+        idx_addr = self.put(task, image, sem=sem)
+        scale_pitch = blocks + self.randint(0, 3)
+        scale_addr = self.put(task, model_gemm.pack_scales(operand.scales, scale_pitch), align=1, sem=sem)
+        return dict(addr=b_addr, pitch=pitch, scale_addr=scale_addr, scale_pitch=scale_pitch, idx_addr=idx_addr, idx_pitch=idx_pitch)
+
+    def sparse_gemm_task(self, sems):
+        """A GEMM with 2:4 B, whole or split along K with acc=load."""
+        task = Task("sparse_gemm")
+        fmt_a, fmt_b = self.pick([(fm.FMT_MXINT8, fm.FMT_MXINT8), (self.pick(MX_FLOAT_FORMATS), self.pick(MX_FLOAT_FORMATS))])
+        m = self.randint(1, 2 * self.rows + 3)
+        n = self.randint(1, 2 * self.cols + 3)
+        k = self.randint(1, 600)
+        loads_sem, done_sem = sems[0], sems[1]
+        a_addr, a_pitch, a_scale, a_scale_pitch = self.gemm_operand(task, fmt_a, m, k, loads_sem)
+        codes, scales = self.pruned_codes(fmt_b, n, k)
+        shared = self.coin(0.15)
+        b = self.compressed_rows(task, fmt_b, codes, scales, k, None, loads_sem, shared)
+        out_pitch = words(4 * n) + 32 * self.randint(0, 1)
+        out_span = (m - 1) * out_pitch + words(4 * n)
+        init = self.coin(0.3)
+        if init:
+            image = self.fp32_table((self.rng.standard_normal((m, n)) * 4).astype(np.float32), out_pitch)
+            image += self.garbage(out_span - len(image))
+            out_addr = self.put(task, image, sem=loads_sem)
+        else:
+            out_addr = self.take(out_span)
+        task.descs.append(wait(enc.QUEUE_ARRAY, loads_sem, len(task.loads)))
+
+        def gemm(k_first, k_count, acc):
+            blocks = k_first // 32
+            return enc.Gemm(
+                fmt_a=fmt_a, fmt_b=fmt_b, acc=acc, sparse=1, panel=self.randint(1, 3), m=m, n=n, k=k_count,
+                a_addr=a_addr + blocks * model_gemm.block_bytes(fmt_a), a_scale_addr=a_scale + blocks, a_pitch=a_pitch,
+                a_scale_pitch=a_scale_pitch, b_addr=b["addr"] + blocks * sparse.block_bytes(fmt_b), b_scale_addr=b["scale_addr"] + blocks,
+                b_pitch=b["pitch"], b_scale_pitch=b["scale_pitch"], out_addr=out_addr, out_pitch=out_pitch,
+                **enc.index_fields(b["idx_addr"] + blocks * sparse.INDEX_BYTES_PER_BLOCK, b["idx_pitch"]), **enc.signal_fields(done_sem),
+            )
+
+        # Split K where the second part's A, B and index addresses stay 32-byte aligned for every format
+        step = 256
+        split = k > step and self.coin(0.5)
+        if split:
+            k1 = step * self.randint(1, (k - 1) // step)
+            task.descs += [gemm(0, k1, int(init)), gemm(k1, k - k1, 1)]
+        else:
+            task.descs.append(gemm(0, k, int(init)))
+        task.descs.append(wait(enc.QUEUE_DMA, done_sem, 2 if split else 1))
+        self.store(task, out_addr, 4 * n, rows=m, spm_row=out_pitch)
+        names = fm.FORMAT_NAMES
+        task.label = (f"sparse GEMM {names[fmt_a]} x {names[fmt_b]} M={m} N={n} K={k}{' split' if split else ''}{' acc=load' if init else ''}"
+                      f"{' idx_pitch 0' if shared else ''}")
+        return task
+
+    def sparse_conv_task(self, sems):
+        """A CONV with 2:4 weights along the channels, every tap's compressed blocks back to back."""
+        task = Task("sparse_conv")
+        fmt_a, fmt_b = self.pick([(fm.FMT_MXINT8, fm.FMT_MXINT8), (self.pick(MX_FLOAT_FORMATS), self.pick(MX_FLOAT_FORMATS))])
+        c_in = self.randint(1, 70)
+        c_out = self.randint(1, 2 * self.cols + 1)
+        in_h, in_w = self.randint(2, 7), self.randint(2, 7)
+        stride = self.randint(1, 4)
+        kernel_h, kernel_w = self.randint(1, min(5, in_h)), self.randint(1, min(5, in_w))
+        pad = self.randint(0, min(kernel_h, kernel_w) - 1)
+        out_h = (in_h + 2 * pad - kernel_h) // stride + 1
+        out_w = (in_w + 2 * pad - kernel_w) // stride + 1
+        nb = ceil_div(c_in, 32)
+        taps = kernel_h * kernel_w
+        loads_sem, done_sem = sems[0], sems[1]
+
+        # Input pixels with random codes in the channels past C_in
+        codes, scales, _ = quant.quantize_matrix(fmt_a, self.rng.standard_normal((in_h * in_w, c_in)) * 2)
+        codes[:, c_in:] = self.rng.integers(0, 1 << fm.element_bits(fmt_a), size=codes[:, c_in:].shape)
+        pixel_read = words(nb * model_gemm.block_bytes(fmt_a))
+        pixel_pitch = pixel_read + 32 * self.randint(0, 1)
+        image = self.garbage((in_h * in_w - 1) * pixel_pitch + pixel_read)
+        for pixel in range(in_h * in_w):
+            packed = fm.pack_elements(fmt_a, codes[pixel])
+            image[pixel * pixel_pitch : pixel * pixel_pitch + len(packed)] = packed
+        ifm_addr = self.put(task, image, sem=loads_sem)
+        ifm_scale_pitch = nb + self.randint(0, 2)
+        ifm_scale_addr = self.put(task, model_gemm.pack_scales(scales, ifm_scale_pitch), align=1, sem=loads_sem)
+
+        # Weights pruned per tap, one compressed row of taps * nb blocks per output channel
+        codes, scales = self.pruned_codes(fmt_b, c_out * taps, c_in)
+        weights = codes.reshape(c_out, taps * nb * 32)
+        w = self.compressed_rows(task, fmt_b, weights, scales.reshape(c_out, taps * nb), c_in, nb * 32, loads_sem)
+
+        # Output, with loaded partial sums or random bytes
+        pixels = out_h * out_w
+        out_pitch = words(4 * c_out) + 32 * self.randint(0, 1)
+        out_span = (pixels - 1) * out_pitch + words(4 * c_out)
+        acc = self.coin(0.3)
+        image = self.fp32_table((self.rng.standard_normal((pixels, c_out)) * 4).astype(np.float32), out_pitch) if acc else bytearray()
+        image += self.garbage(out_span - len(image))
+        out_addr = self.put(task, image, sem=loads_sem)
+        task.descs.append(wait(enc.QUEUE_ARRAY, loads_sem, len(task.loads)))
+        task.descs.append(enc.Conv(
+            fmt_a=fmt_a, fmt_b=fmt_b, acc=int(acc), sparse=1, kernel_h_m1=kernel_h - 1, kernel_w_m1=kernel_w - 1, stride_m1=stride - 1,
+            pad=pad, c_in=c_in, c_out=c_out, in_h=in_h, in_w=in_w, out_h=out_h, out_w=out_w, ifm_addr=ifm_addr,
+            ifm_scale_addr=ifm_scale_addr, w_addr=w["addr"], w_scale_addr=w["scale_addr"], out_addr=out_addr, pixel_pitch=pixel_pitch,
+            w_pitch=w["pitch"], out_pitch=out_pitch, ifm_scale_pitch=ifm_scale_pitch, w_scale_pitch=w["scale_pitch"],
+            **enc.index_fields(w["idx_addr"], w["idx_pitch"]), **enc.signal_fields(done_sem),
+        ))
+        task.descs.append(wait(enc.QUEUE_DMA, done_sem, 1))
+        self.store(task, out_addr, out_span)
+        names = fm.FORMAT_NAMES
+        task.label = (f"sparse CONV {names[fmt_a]} x {names[fmt_b]} C={c_in}->{c_out} {in_h}x{in_w} k{kernel_h}x{kernel_w} s{stride} p{pad}"
+                      f"{' acc=load' if acc else ''}")
+        return task
+
+    def add_sparse(self, body, notes, sems):
+        """Draw a sparse GEMM or CONV task from its own generator and merge it into a finished body, keeping its order."""
+        if len(sems) < 2:
+            return
+        saved = self.rng
+        self.rng = self.sparse_rng
+        try:
+            task = self.sparse_gemm_task(sems[:2]) if self.coin(0.6) else self.sparse_conv_task(sems[:2])
+        except MemoryError:
+            task = None
+        finally:
+            self.rng = saved
+        if task is None:
+            return
+        places = np.sort(self.sparse_rng.integers(0, len(body) + 1, len(task.descs)))
+        for offset, (place, desc) in enumerate(zip(places, task.descs)):
+            body.insert(int(place) + offset, desc)
+        notes.append(task.label)
+
     # Faults
 
     def illegal(self):
@@ -638,6 +809,9 @@ class JobGenerator:
         self.place_fault(fault, tasks, body, notes, record_addr, spare)
         if self.features.softmax:
             self.add_softmax(body, notes, sems)
+            sems = sems[2:]
+        if self.features.sparse:
+            self.add_sparse(body, notes, sems)
         return body, notes, fault == "watchdog"
 
     def place_fault(self, fault, tasks, body, notes, record_addr, spare=None):

@@ -36,7 +36,7 @@ async def random_jobs(dut):
     await env.start()
     rng = np.random.default_rng(env.seed)
     features = Features(training=bool(env.training), transpose=bool(switch("TRANSPOSE")), conv_out_mem=bool(switch("CONV_OUT_MEM")),
-                        errors=switch("ERROR_PERCENT", 30) / 100, softmax=bool(switch("SOFTMAX", 1)))
+                        errors=switch("ERROR_PERCENT", 30) / 100, softmax=bool(switch("SOFTMAX", 1)), sparse=bool(switch("SPARSE")))
     rounds, jobs = switch("ROUNDS", 2), switch("JOBS", 8)
     dut._log.info("seed %d: %d rounds of %d jobs, %s", env.seed, rounds, jobs, features)
     make_generator = lambda env, model, rng, source, dest: JobGenerator(env, model, rng, features, source, dest)
