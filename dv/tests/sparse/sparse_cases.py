@@ -1023,3 +1023,72 @@ def index_reload(host, rng):
             body.insert(body.index(next(desc for desc in body if isinstance(desc, enc.Wait))) + 1, gemm)
         scenario.add(run.label, body, [run.check], flags=None)
     return scenario, runs, idx_addr
+
+
+def index_footprints(host, rng):
+    """An index range that the GEMM ahead of a sparse GEMM writes, and that the GEMM behind it overwrites.
+
+    The first GEMM's FP32 results are the sparse GEMM's index words, so the
+    sparse GEMM must wait for it to retire (its index range is in its read
+    footprint). The third GEMM writes the same range, so it must wait for the
+    sparse GEMM to retire. The range first holds loaded random bytes, and the
+    first GEMM's results are stored on their own to give the check its
+    indices.
+    """
+    scenario = Scenario(host, rng)
+    builder = SparseBuilder(scenario)
+    fmt = FMT_E4M3
+    n_sparse, k_sparse, m_sparse = 4, 256, 5
+    blocks = k_sparse // MX_BLOCK
+    idx_pitch = words(4 * blocks)
+
+    # Stage the operands of the three GEMMs and random bytes over the index range
+    a0, b0 = make_matrix(rng, fmt, n_sparse, 1000), make_matrix(rng, fmt, blocks, 1000)
+    a1, b1 = make_matrix(rng, fmt, m_sparse, k_sparse), make_matrix(rng, fmt, n_sparse, k_sparse, pruned=True)
+    a2, b2 = make_matrix(rng, FMT_E2M1, n_sparse, 200), make_matrix(rng, FMT_E5M2, blocks, 200)
+    fields = []
+    for a, b in ((a0, b0), (a2, b2)):
+        addr, pitch, scale, scale_pitch = builder.place_matrix(b)
+        fields.append((builder.place_matrix(a), dict(b_addr=addr, b_pitch=pitch, b_scale_addr=scale, b_scale_pitch=scale_pitch)))
+    idx_addr = builder.put(builder.garbage(n_sparse * idx_pitch))
+    rows = compress_rows(rng, b1)
+    read = compressed_read(fmt, blocks)
+    b_addr = builder.place_rows(fmt, rows.values, read, read)
+    b_scale, b_scale_pitch = builder.place_scales(b1.scales)
+    a1_fields = builder.place_matrix(a1)
+    out, out_pitch = builder.result_range(m_sparse, n_sparse)
+
+    # Write the index range, read it, store it, then overwrite it
+    sparse_fields = dict(b_addr=b_addr, b_pitch=read, b_scale_addr=b_scale, b_scale_pitch=b_scale_pitch, idx_addr=idx_addr, idx_pitch=idx_pitch)
+    store, index_mem = builder.mid_store(idx_addr, 4 * blocks, n_sparse, idx_pitch, SEM_PART_STORED)
+    builder.work += [
+        gemm_descriptor(fmt, fmt, n_sparse, blocks, 1000, *fields[0], idx_addr, idx_pitch, sem=SEM_PART),
+        gemm_descriptor(fmt, fmt, m_sparse, n_sparse, k_sparse, a1_fields, sparse_fields, out, out_pitch),
+        wait(enc.QUEUE_DMA, SEM_PART, 1),
+        store,
+        wait(enc.QUEUE_ARRAY, SEM_PART_STORED, 1),
+        gemm_descriptor(FMT_E2M1, FMT_E5M2, n_sparse, blocks, 200, *fields[1], idx_addr, idx_pitch),
+    ]
+    builder.done += 2
+    out_mem = builder.store(out, 4 * n_sparse, m_sparse, out_pitch)
+    final_mem = builder.store(idx_addr, 4 * blocks, n_sparse, idx_pitch)
+    first = GemmRun("GEMM that writes the index range", fmt, fmt, a0.values(), b0.values(), index_mem, idx_pitch)
+    last = GemmRun("GEMM that overwrites the index range", FMT_E2M1, FMT_E5M2, a2.values(), b2.values(), final_mem, idx_pitch)
+    report = {}
+
+    def check_sparse(read):
+        """The sparse GEMM against float64 over its stored products, with the index words the first GEMM stored."""
+        bits = fp32_words(read(index_mem, (n_sparse - 1) * idx_pitch + 4 * blocks), n_sparse, blocks, idx_pitch).astype(np.int64)
+        a_codes, b_codes = expand_stored(a1.clean, rows.values, bits, k_sparse)
+        a_scale = np.repeat(scale_values(a1.scales), MX_BLOCK, axis=1)
+        b_scale = np.repeat(scale_values(b1.scales), MX_BLOCK, axis=1)
+        run = GemmRun("sparse GEMM on the written index range", fmt, fmt, element_values(fmt, a_codes) * a_scale[:, None, :],
+                      element_values(fmt, b_codes) * b_scale, out_mem, out_pitch, pairwise=True)
+        failures = run.check(read)
+        report.update(checked=run.checked, equal_groups=int(sparse.equal_indices(bits).sum()))
+        if run.checked != m_sparse * n_sparse:
+            failures.append(f"{run.label}: {m_sparse * n_sparse - run.checked} outputs are not finite")
+        return failures
+
+    scenario.add("index range written ahead of a sparse GEMM and overwritten behind it", builder.body(), [first.check, check_sparse, last.check])
+    return scenario, report

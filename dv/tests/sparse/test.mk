@@ -43,11 +43,12 @@ $(eval $(call sparse_test,sparse_conv,conv,604,0))
 # Dense and sparse GEMM, sparse CONV and DWCONV back to back under four memory timings
 $(eval $(call sparse_test,sparse_modes_timing,modes_timing,605,0))
 
-# Illegal fields in both builds, an abort by a read error, an index load behind a semaphore
+# Illegal fields in both builds, an abort by a read error, index ranges ordered by a semaphore and by footprints
 $(eval $(call sparse_test,sparse_rejects,rejects,606,0))
 $(eval $(call sparse_test,sparse_rejects_training,rejects,607,1))
 $(eval $(call sparse_test,sparse_abort,abort,608,0))
 $(eval $(call sparse_test,sparse_index_reload,index_reload,609,0))
+$(eval $(call sparse_test,sparse_index_footprints,index_footprints,610,0))
 
 # Random job streams with sparse GEMM and CONV tasks added
 define sparse_random_test

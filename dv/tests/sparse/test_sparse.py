@@ -145,3 +145,13 @@ async def index_reload(dut):
     env.mem.add_latency(scenario.index_source, scenario.index_source + 4096, read=INDEX_LOAD_LATENCY)
     await run_and_judge(env, scenario, "index load behind a semaphore")
     env.log.info("the second GEMM used the indices loaded behind its WAIT at 0x%x", idx_addr)
+
+
+@cocotb.test()
+async def index_footprints(dut):
+    """A GEMM writes a sparse GEMM's index range ahead of it and another overwrites it behind it, on the array queue alone."""
+    env, model, host, rng = await start(dut, "conv")
+    scenario, report = cases.index_footprints(host, rng)
+    await run_and_judge(env, scenario, "index range between GEMMs")
+    env.log.info("sparse GEMM on FP32 results as index words: %d outputs within the bound, %d groups with equal indices", report["checked"],
+                 report["equal_groups"])

@@ -210,3 +210,11 @@ def test_random_sparse_tasks(seed, training, softmax):
         print("  " + "; ".join(note for note in job_notes if note.startswith("sparse")) or "  (no sparse task)")
     assert sparse_done, "no job with a sparse task ran clean"
     assert len(results) == len(added)
+
+
+def test_index_footprints():
+    """The GEMMs ahead of and behind a sparse GEMM write its index range, and the results follow ring order."""
+    scenario, report = cases.index_footprints(model_host(), np.random.default_rng(510))
+    run_scenario(scenario, "index range between GEMMs")
+    print(f"sparse GEMM on FP32 results as index words: {report['checked']} outputs within the bound, "
+          f"{report['equal_groups']} groups with equal indices")
