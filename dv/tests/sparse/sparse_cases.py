@@ -226,13 +226,13 @@ class SparseBuilder(JobBuilder):
         return body
 
 
-def gemm_descriptor(fmt_a, fmt_b, m, n, k, a_fields, b_fields, out_addr, out_pitch, sem=SEM_DONE, **extra):
+def gemm_descriptor(fmt_a, fmt_b, m, n, k, a_fields, b_fields, out_addr, out_pitch, sem=SEM_DONE, panel=1, **extra):
     """A GEMM with A and B placed by SparseBuilder; sparse when b_fields hold index fields."""
     fields = dict(b_fields)
     sparse_b = "idx_addr" in fields
     index = enc.index_fields(fields.pop("idx_addr"), fields.pop("idx_pitch")) if sparse_b else {}
     a_addr, a_pitch, a_scale, a_scale_pitch = a_fields
-    return enc.Gemm(fmt_a=fmt_a, fmt_b=fmt_b, sparse=int(sparse_b), m=m, n=n, k=k, panel=1, a_addr=a_addr, a_pitch=a_pitch,
+    return enc.Gemm(fmt_a=fmt_a, fmt_b=fmt_b, sparse=int(sparse_b), m=m, n=n, k=k, panel=panel, a_addr=a_addr, a_pitch=a_pitch,
                     a_scale_addr=a_scale, a_scale_pitch=a_scale_pitch, out_addr=out_addr, out_pitch=out_pitch,
                     **fields, **index, **enc.signal_fields(sem), **extra)
 
@@ -368,7 +368,7 @@ def add_pair_job(scenario, pair, m=6, n=5, distribution="gauss", split=True):
         a_fields = builder.place_matrix(a, int(rng.integers(0, 2)))
         b_fields = builder.place_sparse(rows, int(rng.integers(0, 2)))
         out, pitch = builder.result_range(m, n)
-        builder.work.append(gemm_descriptor(fmt_a, fmt_b, m, n, k, a_fields, b_fields, out, pitch))
+        builder.work.append(gemm_descriptor(fmt_a, fmt_b, m, n, k, a_fields, b_fields, out, pitch, panel=int(rng.integers(1, 4))))
         builder.done += 1
         addr = builder.store(out, 4 * n, m, pitch)
         run = GemmRun(f"{pair_name(pair)} K={k}", fmt_a, fmt_b, a.values(), b.values(), addr, pitch, originals=(a.originals, b.originals))
