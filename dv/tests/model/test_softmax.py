@@ -170,7 +170,11 @@ def test_limit_checks_can_fail():
     result = smx.compute(values, enc.fp32_bits(1.0), norm=True)
     spoiled = check.check_output(result.values * np.float32(1 + 2.0**-15), values, 1.0)
     assert spoiled.relative_failures > 0
-    shifted = check.check_output(np.nextafter(result.values, np.float32(1)), values, 1.0)
+    # Move the results below 2^-126 by 2^-141, twice their absolute limit
+    tiny = np.abs(result.values) < np.float32(2.0**-126)
+    assert tiny.any()
+    moved = np.where(tiny, result.values + np.float32(2.0**-141), result.values).astype(np.float32)
+    shifted = check.check_output(moved, values, 1.0)
     assert shifted.absolute_failures > 0
 
 
