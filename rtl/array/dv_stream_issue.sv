@@ -2,7 +2,7 @@
 
 module dv_stream_issue
   import dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t, dv_pkg::dv_fmt_e, dv_pkg::FMT_MXINT8,
-      dv_pkg::FMT_E5M2, dv_pkg::FMT_E4M3, dv_pkg::FMT_E2M1;
+      dv_pkg::FMT_E5M2, dv_pkg::FMT_E4M3;
   import dv_array_pkg::*;
 #(
     parameter int unsigned ROWS = dv_pkg::ROWS,
