@@ -72,8 +72,9 @@ Sparse operands
 
 With ``sparse`` set, a GEMM or CONV reads its B operand in the compressed
 2:4 layout, while A is read as for a dense descriptor. Each sparse K-step
-replaces two dense K-steps and carries their A elements, and the issue
-stage marks it with ``sparse`` in the step's control. An A row also carries
+carries the A elements of the dense K-steps it replaces (two, or one for
+E2M1 x E2M1), and the issue stage marks it with ``sparse`` in the step's
+control. An A row also carries
 one flag per position of the step, which the issue stage sets where the
 element is a NaN or an Inf (an E5M2 exponent of all ones, or an E4M3
 magnitude of ``0x7F``). The other formats have no such elements and their
@@ -105,8 +106,8 @@ row of column ``n`` from ``idx_addr + n * idx_pitch`` in ``ceil(blocks /
 8)`` words. Scale reads go first, then index reads, then value reads, and
 the scale and index words of a later tile wait for cycles without a value
 read. In a sparse CONV the B lanes read the whole compressed weight row of
-a tile as one run of ``taps * ceil(C / 32)`` blocks, while the A lanes walk
-it tap by tap.
+a tile as one run of ``taps * ceil(C / 32)`` blocks, while the A lanes still
+read one input pixel per tap.
 
 A stored value whose position is at or past ``K``, or at or past ``C`` in
 the last block of a CONV tap, is replaced by zero before it reaches the
