@@ -73,6 +73,8 @@ module dv_array_reload
   logic         [           PORTS-1:0]                  req_load;
   logic         [           PORTS-1:0]                  req_take;
   logic                                                 req_issue;
+  logic                                                 req_port;
+  logic                                                 next_port_q;
   logic         [    DATA_COUNT_W-1:0]                  data_resv_q;
   logic         [          SLOT_W-1:0]                  issue_slot_q;
   logic         [          SLOT_W-1:0]                  pop_slot_q;
@@ -131,10 +133,19 @@ module dv_array_reload
   assign fetch_last = (fetch_row_q == fetch_tile.rows - 1'b1);
   assign fetch_done = !flush && fetch_tile_valid && (!fetch_tile.acc_load || (req_issue && fetch_last));
 
-  // Send each row to the first port whose register is free, so a read held
-  // by its bank does not hold back the rows behind it
-  assign req_take[0] = req_issue && req_load[0];
-  assign req_take[1] = req_issue && !req_load[0];
+  // Send rows to the two ports in turn, or to the one whose register is
+  // free, so a read held by its bank does not hold back the rows behind it
+  assign req_port = (req_load[next_port_q] || !req_load[!next_port_q]) ? next_port_q : !next_port_q;
+  assign req_take[0] = req_issue && (req_port == 1'b0);
+  assign req_take[1] = req_issue && (req_port == 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_port_q <= 1'b0;
+    end else if (req_issue) begin
+      next_port_q <= !req_port;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

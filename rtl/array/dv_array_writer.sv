@@ -82,11 +82,14 @@ module dv_array_writer
   logic              [         PORTS-1:0]                    req_load;
   logic              [         PORTS-1:0]                    req_take;
   logic                                                      spm_free;
+  logic                                                      spm_port;
+  logic                                                      next_port_q;
   logic              [         PORTS-1:0][OUTSTANDING_W-1:0] outstanding;
   logic              [         PORTS-1:0][        SEQ_W-1:0] spm_issued_q;
   logic              [         PORTS-1:0][        SEQ_W-1:0] spm_acked_q;
   logic              [         PORTS-1:0][        SEQ_W-1:0] spm_ahead;
   logic              [         PORTS-1:0][        SEQ_W-1:0] spm_distance;
+  logic              [           SEQ_W:0]                    spm_total_distance;
   logic              [         PORTS-1:0]                    spm_port_reached;
   logic                                                      spm_reached;
   logic                                                      spm_seq_room;
@@ -170,10 +173,20 @@ module dv_array_writer
     end
   end
 
-  // Send a scratchpad row to the first port whose register is free, so a row
-  // held by its bank does not hold back the rows behind it
-  assign req_take[0] = row_pop && !flush && row_to_spm && req_load[0];
-  assign req_take[1] = row_pop && !flush && row_to_spm && !req_load[0];
+  // Send scratchpad rows to the two ports in turn, or to the one whose
+  // register is free, so a row held by its bank does not hold back the rows
+  // behind it
+  assign spm_port = (req_load[next_port_q] || !req_load[!next_port_q]) ? next_port_q : !next_port_q;
+  assign req_take[0] = row_pop && !flush && row_to_spm && (spm_port == 1'b0);
+  assign req_take[1] = row_pop && !flush && row_to_spm && (spm_port == 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_port_q <= 1'b0;
+    end else if (|req_take) begin
+      next_port_q <= !spm_port;
+    end
+  end
   assign mem_take = row_pop && !flush && row_to_mem;
   assign last_row_held = row_valid && !flush && row_head.desc_last && !retire_in_ready;
 
@@ -424,7 +437,10 @@ module dv_array_writer
 
   // Stop writes of a kind while the oldest waiting mark is SEQ_LIMIT behind
   assign mem_distance = mem_issued - retire_head.mem_mark;
-  assign spm_seq_room = !retire_valid || ((spm_distance[0] < SEQ_LIMIT) && (spm_distance[1] < SEQ_LIMIT));
+  // Count the scratchpad writes of both ports against one limit, as one
+  // port would, which also keeps each port's own distance below it
+  assign spm_total_distance = (SEQ_W + 1)'(spm_distance[0]) + (SEQ_W + 1)'(spm_distance[1]);
+  assign spm_seq_room = !retire_valid || (spm_total_distance < (SEQ_W + 1)'(SEQ_LIMIT));
   assign mem_seq_room = !retire_valid || (mem_distance < SEQ_LIMIT);
 
   // Retire the oldest descriptor once its writes have committed or been
