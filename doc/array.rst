@@ -449,25 +449,23 @@ after every row of the tile before it has been read by the drain. The drain
 reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
 last row is final. With ``acc=load`` the reload port writes the partial sums
 of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time.
-
-The reload and the drain each have two scratchpad ports in the engine
-class. Each sends a tile's rows in row order, one row per cycle, to the
-first of its two ports that can take a request, so a row that waits for
-its bank holds back only its own port and the rows behind it go out on
-the other. The rows can therefore complete in any order. The reload keeps
-eight rows in flight in numbered slots and writes them into the PEs in row
-order. The drain counts the commits of each port on its own, and a
-descriptor retires only when both ports have committed its writes. No two
-rows of one descriptor share a word, and a later descriptor that writes or
-reads the same bytes waits for the earlier one to retire (see
-`Retirement and footprints`_), so the order between the two ports does
-not change a result.
-
-A tile therefore keeps the
+so the reload does not add to the drain time. A tile therefore keeps the
 array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
 That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
+
+The reload and the drain each have two scratchpad ports in the engine
+class. Each sends a tile's rows in row order, at most one row per cycle,
+to its two ports in turn, and to the other port while one cannot take a
+request. A row that waits for its bank holds back only its own port, and
+the rows behind it go out on the other, so the rows can complete in any
+order. The reload keeps eight rows in flight in numbered slots and writes
+them into the PEs in row order. The drain counts the commits of each port
+on its own, and a descriptor retires only when both ports have committed
+its writes. No two rows of one descriptor share a word, and a later
+descriptor that writes or reads the same bytes waits for the earlier one
+to retire (see `Retirement and footprints`_), so the order between the two
+ports does not change a result.
 
 The engine's testbench measured these figures against a scratchpad model
 that answers every read after 6 cycles, commits every write after 3 and
@@ -482,7 +480,7 @@ MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          100%         1,659
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,664
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -522,7 +520,7 @@ A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
 Both transposed     20% stalls     100%         486            100%
-Both transposed     Banks          100%         487            100%
+Both transposed     Banks          100%         488            100%
 =================== ============== ============ ============== ============
 
 The untransposed GEMM gave 489, 486 and 488 MACs per cycle from issue to
