@@ -187,6 +187,7 @@ module dv_array_writer
       next_port_q <= !spm_port;
     end
   end
+
   assign mem_take = row_pop && !flush && row_to_mem;
   assign last_row_held = row_valid && !flush && row_head.desc_last && !retire_in_ready;
 
