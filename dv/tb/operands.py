@@ -8,6 +8,7 @@ from checks import accuracy
 from model import formats as fm
 from model import gemm as model_gemm
 from model import quant
+from model import sparse as model_sparse
 
 
 def block_bytes(fmt):
@@ -67,6 +68,26 @@ def make_operand(rng, fmt, rows, k, spread=1.0, scale_bias=0):
     return Operand(fmt, rows, k, codes, clean, scales, pitch)
 
 
+def make_sparse_operand(rng, fmt, rows, k):
+    """A 2:4 B: Gaussian values with two random positions of every group of four kept, quantized to fmt.
+
+    Returns the dense operand and its compression by the model. K must be a
+    multiple of 32, and a kept value that quantizes to zero leaves its group
+    with one nonzero element.
+    """
+    if k % fm.MX_BLOCK:
+        raise ValueError("a 2:4 operand here holds whole blocks")
+    values = rng.standard_normal((rows, k)).astype(np.float32)
+    order = np.argsort(rng.random((rows, k // model_sparse.GROUP, model_sparse.GROUP)), axis=-1)
+    kept = np.zeros(order.shape, dtype=bool)
+    np.put_along_axis(kept, order[..., :2], True, axis=-1)
+    values = np.where(kept.reshape(rows, k), values, np.float32(0))
+    codes, scales, _ = quant.quantize_matrix(fmt, values)
+    codes = codes.astype(np.int64)
+    dense = Operand(fmt, rows, k, codes, codes.copy(), scales.astype(np.int64), row_bytes(fmt, k))
+    return dense, model_sparse.compress_operand(fmt, dense.clean, dense.scales)
+
+
 def result_values(data, rows, cols, pitch):
     """FP32 results of a C tensor read back from memory, as float32."""
     out = np.zeros((rows, cols), dtype=np.float32)
@@ -76,12 +97,12 @@ def result_values(data, rows, cols, pitch):
     return out
 
 
-def check_bound(a, b, result, first_block=0, blocks=None, init=None):
-    """Every output against the float64 bound; returns (failures, checked)."""
+def check_bound(a, b, result, first_block=0, blocks=None, init=None, sparse=False):
+    """Every output against the float64 bound, with the sparse block term when B was compressed; returns (failures, checked)."""
     a_values = a.values(first_block, blocks)
     b_values = b.values(first_block, blocks)
     m, n = result.shape
     pairs_a = np.repeat(a_values, n, axis=0)
     pairs_b = np.tile(b_values, (m, 1))
     init_flat = None if init is None else np.asarray(init, dtype=np.float64).reshape(-1)
-    return accuracy.check(a.fmt, b.fmt, result.reshape(-1), pairs_a, pairs_b, init_flat)
+    return accuracy.check(a.fmt, b.fmt, result.reshape(-1), pairs_a, pairs_b, init_flat, sparse=sparse)

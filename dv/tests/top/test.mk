@@ -103,8 +103,8 @@ top_training_focus_2_TIMEOUT := 1200
 $(foreach test,inference conflicts training training_conflicts store_latency,$(eval top_overlap_$(test)_TIMEOUT := 900))
 top_transpose_TIMEOUT := 900
 
-# Target 4, as panels and as equal tiles, and DMA loads beside a streaming
-# MXFP8 GEMM, at the shipped size. Under cocotb each runs for 20 to 35
+# Target 4, as panels, as equal tiles and with a 2:4 B, and DMA loads beside
+# a streaming MXFP8 GEMM, at the shipped size. Under cocotb each runs for 20 to 35
 # minutes in up to 5 GB, so make test runs them in the SV testbench under the
 # same names (dv/tests/perf) and make perf-cocotb-<test> runs them here.
 define top_cocotb_perf
@@ -118,6 +118,7 @@ TOP_COCOTB_PERF :=
 $(eval $(call top_cocotb_perf,top_perf,perf_mxfp8,112,test_top))
 $(eval $(call top_cocotb_perf,top_dma_under_gemm,dma_under_gemm,114,test_top_perf))
 $(eval $(call top_cocotb_perf,top_perf_tiled,perf_tiled,116,test_top_perf))
+$(eval $(call top_cocotb_perf,top_perf_sparse,perf_sparse,117,test_top))
 
 .PHONY: $(addprefix perf-cocotb-,$(TOP_COCOTB_PERF))
 $(addprefix perf-cocotb-,$(TOP_COCOTB_PERF)): perf-cocotb-%:

@@ -1,5 +1,6 @@
 """Top-level tests of dv_npu_top"""
 
+import dataclasses
 import random
 import time
 
@@ -9,6 +10,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi.constants import AxiResp
 
 from model import encode as enc
+from model import sparse
 from model.errors import (
     ERR_DMA_RD_DECERR,
     ERR_DMA_RD_SLVERR,
@@ -23,7 +25,7 @@ from model.errors import (
 )
 from model.memory import RESP_DECERR, RESP_SLVERR
 from tb.axi_memory import MemoryConfig
-from tb.operands import block_bytes, check_bound, make_operand, result_values
+from tb.operands import block_bytes, check_bound, make_operand, make_sparse_operand, result_values
 from tb.env import (
     BUILD_SOFTMAX,
     BUILD_SPARSE,
@@ -877,8 +879,25 @@ LATER_A_ROWS = 32
 LOAD_LEAD = 3
 TAIL_PIECES = 4
 
+# System memory offset of the index rows of a compressed B
+SPARSE_INDEX_OFFSET = 0x400000
 
-def target4_job(env, a, b, size, k, fmt, source, dest):
+
+def compressed_b(rng, fmt, rows, k):
+    """A random 2:4 B compressed by the model: (decompressed operand, compressed row bytes, index row bytes).
+
+    The rows and index rows follow each other without gaps, as target4_job
+    reads them.
+    """
+    dense, compressed = make_sparse_operand(rng, fmt, rows, k)
+    decompressed = sparse.decompress(compressed.values, compressed.words)
+    expect(np.array_equal(decompressed, dense.clean), "the decompressed B differs from the dense B it came from")
+    rows_bytes = sparse.pack_rows(fmt, compressed.values, sparse.row_read_bytes(fmt, dense.blocks))
+    index_bytes = sparse.pack_index_rows(compressed.words, sparse.index_row_bytes(dense.blocks))
+    return dataclasses.replace(dense, codes=decompressed, clean=decompressed), rows_bytes, index_bytes
+
+
+def target4_job(env, a, b, size, k, fmt, source, dest, sparse_b=False):
     """Body of the target-4 job, laid out as the array chapter advises.
 
     Rows 0 to 127 form the first panel, which grows as its operands
@@ -890,13 +909,20 @@ def target4_job(env, a, b, size, k, fmt, source, dest):
     signals semaphore 1 and the array waits for a running count of loads,
     because loads complete in order. Every GEMM signals semaphore 3 for its
     store, and stores follow the last load in the DMA queue.
+
+    With sparse_b, B is held compressed at source + 0x200000 and its index
+    rows at source + SPARSE_INDEX_OFFSET, both row after row without gaps,
+    and each B load brings the index rows of its tiles too.
     """
     stripe, tiles = env.rows, size // env.cols
     row, blocks = a.pitch, a.blocks
+    b_row = sparse.row_read_bytes(fmt, blocks) if sparse_b else row
+    idx_row = sparse.index_row_bytes(blocks)
     panel_rows = PANEL_STRIPES * stripe
     spm = Allocator(0, env.spm_bytes)
-    a_addr, b_addr = spm.take(size * row), spm.take(size * row)
+    a_addr, b_addr = spm.take(size * row), spm.take(size * b_row)
     a_scale, b_scale = spm.take(size * blocks), spm.take(size * blocks)
+    idx_addr = spm.take(size * idx_row) if sparse_b else None
     c_rows = spm.take((size - panel_rows) * 4 * size, 1024)
     c_blocks = Allocator(spm.take(panel_rows * 4 * size, 1024), spm.next)
     c_tail = spm.take(stripe * 4 * size, 1024)
@@ -951,17 +977,21 @@ def target4_job(env, a, b, size, k, fmt, source, dest):
 
     def load(operand, first, rows):
         src, spm_rows, spm_scales = mem[operand]
-        return [
-            dma_load(src + first * row, spm_rows + first * row, rows * row),
-            dma_load(src + 0x100000 + first * blocks, spm_scales + first * blocks, rows * blocks, sem=1),
-        ]
+        pitch = b_row if operand == "B" else row
+        pieces = [dma_load(src + first * pitch, spm_rows + first * pitch, rows * pitch)]
+        if sparse_b and operand == "B":
+            pieces.append(dma_load(source + SPARSE_INDEX_OFFSET + first * idx_row, idx_addr + first * idx_row, rows * idx_row))
+        pieces.append(dma_load(src + 0x100000 + first * blocks, spm_scales + first * blocks, rows * blocks, sem=1))
+        return pieces
 
     def gemm(g):
+        first_b = g["tile"] * env.cols
+        index = dict(sparse=1, **enc.index_fields(idx_addr + first_b * idx_row, idx_row)) if sparse_b else {}
         return enc.Gemm(fmt_a=fmt, fmt_b=fmt, m=g["rows"], n=env.cols * g["count"], k=k, panel=g["rows"] // stripe,
                         a_addr=a_addr + g["first"] * row, a_scale_addr=a_scale + g["first"] * blocks,
-                        b_addr=b_addr + g["tile"] * env.cols * row, b_scale_addr=b_scale + g["tile"] * env.cols * blocks,
-                        out_addr=g["out"], a_pitch=row, b_pitch=row, out_pitch=g["pitch"],
-                        a_scale_pitch=blocks, b_scale_pitch=blocks, **enc.signal_fields(3))
+                        b_addr=b_addr + first_b * b_row, b_scale_addr=b_scale + first_b * blocks,
+                        out_addr=g["out"], a_pitch=row, b_pitch=b_row, out_pitch=g["pitch"],
+                        a_scale_pitch=blocks, b_scale_pitch=blocks, **index, **enc.signal_fields(3))
 
     def store(g):
         return dma_store(g["out"], dest + g["first"] * 4 * size + 4 * env.cols * g["tile"], 4 * env.cols * g["count"],
@@ -1033,6 +1063,42 @@ async def perf_mxfp8(dut):
     dut._log.info("target 4: %d ideal cycles over %d measured cycles = %.1f%% (target 90%%), %d outputs within the bound, %.0f s",
                   ideal, span, 100 * utilization, checked, time.monotonic() - started)
     expect(utilization >= 0.90, f"MXFP8 utilization {100 * utilization:.1f}% is below the 90% of target 4")
+
+
+@cocotb.test()
+async def perf_sparse(dut):
+    """The target-4 job with a 2:4 compressed E4M3 B, at most 19,275 cycles (the sparse ideal 16,384 over 0.85)."""
+    env = Env(dut, config=MemoryConfig(read_latency=200, r_stall=0.1, in_order=False))
+    await env.start()
+    nrng = np.random.default_rng(env.seed)
+    model = env.new_model()
+    size, k = 256, 1024
+    fmt = 2
+    a = make_operand(nrng, fmt, size, k)
+    b, b_bytes, index_bytes = compressed_b(nrng, fmt, size, k)
+    env.load(model, SOURCE + SPARSE_INDEX_OFFSET, index_bytes)
+    env.load(model, SOURCE, a.element_bytes())
+    env.load(model, SOURCE + 0x100000, a.scale_bytes())
+    env.load(model, SOURCE + 0x200000, b_bytes)
+    env.load(model, SOURCE + 0x300000, b.scale_bytes())
+    body = target4_job(env, a, b, size, k, fmt, SOURCE, DEST, sparse_b=True)
+    ring = enc.Ring(RING_BASE, 512)
+    ring.add_job(1, body, record_addr(1), irq=1)
+    dut._log.info("job of %d descriptors", len(body) + 2)
+    started = time.monotonic()
+    await env.run(ring, model, use_irq=True, max_cycles=400_000)
+
+    # Measure from the first DMA read request to the last store's B response
+    first_read = min(burst.accept for burst in env.mem.reads if burst.ident < 32)
+    last_store = max(cycle for cycle, burst in env.mem.responses if burst.ident < 16)
+    span = last_store - first_read
+    ideal = size * size * k // (env.rows * env.cols * 32)
+    limit = 19_275
+    failures, checked = check_bound(a, b, result_values(env.mem.read(DEST, size * size * 4), size, size, 4 * size), sparse=True)
+    expect(not failures, f"{len(failures)} outputs of the sparse MXFP8 GEMM break the bound")
+    dut._log.info("target 4 with 2:4 B: %d measured cycles for a sparse ideal of %d (limit %d), %d outputs within the bound, %.0f s",
+                  span, ideal, limit, checked, time.monotonic() - started)
+    expect(span <= limit, f"the sparse job took {span} cycles, {span - limit} over its limit of {limit}")
 
 
 # Training build: results stored to system memory
