@@ -7,8 +7,11 @@ module dv_perf_probe
   import dv_pkg::AXI_ADDR_W;
   import dv_pkg::AXI_ID_W;
   import dv_pkg::DMA_RD_IDS;
+  import dv_pkg::DMA_WR_IDS;
   import dv_pkg::SPM_PORTS;
+  import dv_pkg::SPM_PORT_DMA_RD0;
   import dv_pkg::SPM_PORT_DMA_WR0;
+  import dv_pkg::SPM_PORT_DRAIN;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -22,9 +25,12 @@ module dv_perf_probe
     input logic [  AXI_ID_W-1:0] rid,
     input logic                  rvalid,
     input logic                  rready,
+    input logic [  AXI_ID_W-1:0] bid,
     input logic                  bvalid,
     input logic                  bready,
+    input logic [  AXI_ID_W-1:0] awid,
     input logic                  awvalid,
+    input logic                  awready,
     input logic                  wvalid,
     input logic                  s_axil_awready,
     input logic                  s_axil_wready,
@@ -35,6 +41,8 @@ module dv_perf_probe
 );
 
   localparam int unsigned DMA_WR_PORTS = 2;
+  localparam int unsigned DMA_RD_PORTS = 2;
+  localparam int unsigned DRAIN_PORTS = 2;
   localparam int unsigned QUIET_EDGES = 2;
 
   longint unsigned cycle;
@@ -63,13 +71,16 @@ module dv_perf_probe
     end
   end
 
-  // Record K-steps, DMA read requests and beats, and the waits on R and on the DMA write ports
+  // Record K-steps, DMA read and write requests, R beats, store B responses, drain writes, and the waits on R and on the
+  // drain and DMA ports
   always @(negedge clk) begin
     if (file != 0 && rst_n === 1'b1) begin
       if (array_step === 1'b1) $fdisplay(file, "S %0d", cycle);
       if (arvalid === 1'b1 && arready === 1'b1 && arid < DMA_RD_IDS) begin
         $fdisplay(file, "A %0d %0d %0h", cycle, arid, araddr);
       end
+      if (awvalid === 1'b1 && awready === 1'b1 && awid < DMA_WR_IDS) $fdisplay(file, "Q %0d", cycle);
+      if (bvalid === 1'b1 && bready === 1'b1 && bid < DMA_WR_IDS) $fdisplay(file, "B %0d", cycle);
       if (rvalid === 1'b1 && rready !== 1'b1) begin
         $fdisplay(file, "W %0d", cycle);
       end else if (rvalid === 1'b1 && rid < DMA_RD_IDS) begin
@@ -77,6 +88,15 @@ module dv_perf_probe
       end
       if ((port_spm_valid[SPM_PORT_DMA_WR0+:DMA_WR_PORTS] & ~spm_port_ready[SPM_PORT_DMA_WR0+:DMA_WR_PORTS]) != '0) begin
         $fdisplay(file, "P %0d", cycle);
+      end
+      for (int port = SPM_PORT_DRAIN; port < SPM_PORT_DRAIN + DRAIN_PORTS; port++) begin
+        if (port_spm_valid[port] === 1'b1 && spm_port_ready[port] === 1'b1) $fdisplay(file, "D %0d", cycle);
+      end
+      if ((port_spm_valid[SPM_PORT_DRAIN+:DRAIN_PORTS] & ~spm_port_ready[SPM_PORT_DRAIN+:DRAIN_PORTS]) != '0) begin
+        $fdisplay(file, "G %0d", cycle);
+      end
+      if ((port_spm_valid[SPM_PORT_DMA_RD0+:DMA_RD_PORTS] & ~spm_port_ready[SPM_PORT_DMA_RD0+:DMA_RD_PORTS]) != '0) begin
+        $fdisplay(file, "H %0d", cycle);
       end
     end
   end

@@ -19,7 +19,7 @@ from model.npu import Npu
 from tb.env import ERR_VALID, IRQ_ALL, REGS, TestFailure
 from tb.operands import check_bound, make_operand, result_values
 from gate_job import DUMPED_REGS, LINE_BYTES, Dump, Image
-from test_top import DEST, RING_BASE, SOURCE, record_addr, target4_job
+from test_top import DEST, RING_BASE, SOURCE, SPARSE_INDEX_OFFSET, compressed_b, record_addr, target4_job
 from test_top_perf import DMA_READ_IDS, TILE, UNDER_GEMM_PIECE_BYTES, UNDER_GEMM_PIECES, tiled_job, under_gemm_job
 
 SIZE = 256
@@ -29,6 +29,7 @@ BEAT_BYTES = 64
 
 # Targets: array busy over the measured window, DMA R beats per cycle
 TARGET = 0.90
+SPARSE_LIMIT = 19_275
 LOAD_RATE = 0.9
 MAX_CYCLES = 400_000
 LONGEST_IDLE = 8
@@ -67,6 +68,7 @@ class Job:
         self.model = Npu(training=bool(env.training), spm_bytes=env.spm_bytes, strict=True, rows=env.rows, cols=env.cols)
         self.image = Image()
         self.panels = None
+        self.sparse = kind == "sparse"
 
         def load(addr, data):
             self.image.write(addr, data)
@@ -79,15 +81,20 @@ class Job:
         else:
             self.size = SIZE
             self.a = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
-            self.b = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
+            if self.sparse:
+                self.b, b_bytes, index_bytes = compressed_b(nrng, FMT_E4M3, SIZE, DEPTH)
+                load(SOURCE + SPARSE_INDEX_OFFSET, index_bytes)
+            else:
+                self.b = make_operand(nrng, FMT_E4M3, SIZE, DEPTH)
+                b_bytes = self.b.element_bytes()
             for offset, data in ((0, self.a.element_bytes()), (0x100000, self.a.scale_bytes()),
-                                 (0x200000, self.b.element_bytes()), (0x300000, self.b.scale_bytes())):
+                                 (0x200000, b_bytes), (0x300000, self.b.scale_bytes())):
                 load(SOURCE + offset, data)
             if kind == "tiled":
                 body, self.panels = tiled_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
                 self.ring = enc.Ring(RING_BASE, 256)
             else:
-                body = target4_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST)
+                body = target4_job(env, self.a, self.b, SIZE, DEPTH, FMT_E4M3, SOURCE, DEST, sparse_b=self.sparse)
                 self.ring = enc.Ring(RING_BASE, 512)
             self.ring.add_job(1, body, record_addr(1), irq=1)
             self.ends = [self.ring.tail]
@@ -102,7 +109,7 @@ class Job:
             self.model.tail = end % self.ring.entries
             self.results += self.model.run()
         log.info("model ran %d jobs in %.0f s", len(self.results), time.monotonic() - started)
-        self.ideal = SIZE * SIZE * DEPTH // (env.rows * env.cols * 16)
+        self.ideal = SIZE * SIZE * DEPTH // (env.rows * env.cols * (32 if self.sparse else 16))
 
     def program(self):
         """Register writes that start the ring with nothing posted, as (offset, value)."""
@@ -139,21 +146,27 @@ def prepare(job, out):
         for name in DUMPED_REGS:
             handle.write(f"R {REGS[name]:03x}\n")
         handle.write(f"E {job.model.head:x} {MAX_CYCLES:x}\n")
-    log.info("%d memory lines, %d jobs of %d descriptors in all, MXFP8 GEMM M=N=%d K=%d", len(job.image.lines), len(job.ends),
-             job.descriptors, job.size, DEPTH)
+    log.info("%d memory lines, %d jobs of %d descriptors in all, MXFP8 GEMM M=N=%d K=%d%s", len(job.image.lines), len(job.ends),
+             job.descriptors, job.size, DEPTH, " with 2:4 B" if job.sparse else "")
 
 
 class Activity:
-    """The probe's events: K-steps, DMA read requests and R beats, R waits and DMA scratchpad write waits."""
+    """The probe's events: K-steps, DMA read requests and R beats, store requests and B responses, drain writes, and waits.
+
+    The waits are those of R data and of the DMA write, drain and DMA read
+    ports of the scratchpad.
+    """
 
     def __init__(self, path):
         self.steps, self.beats, self.r_waits, self.port_waits, self.reads = [], [], [], [], []
+        self.stores, self.store_responses, self.drains, self.drain_waits, self.store_read_waits = [], [], [], [], []
         if not path.exists():
             raise TestFailure(f"no probe events in {path}: the probe is not bound or did not run")
         lines = path.read_text().splitlines()
         if not lines or lines[0] != "PROBE":
             raise TestFailure(f"{path} does not start with the probe's header")
-        lists = {"S": self.steps, "R": self.beats, "W": self.r_waits, "P": self.port_waits}
+        lists = {"S": self.steps, "R": self.beats, "W": self.r_waits, "P": self.port_waits, "Q": self.stores, "B": self.store_responses,
+                 "D": self.drains, "G": self.drain_waits, "H": self.store_read_waits}
         for number, text in enumerate(lines[1:], 2):
             fields = text.split()
             try:
@@ -205,21 +218,34 @@ def check_results(job, dump):
     for first in range(0, size, BOUND_ROWS):
         rows = slice(first, first + BOUND_ROWS)
         stripe = dataclasses.replace(job.a, rows=BOUND_ROWS, codes=job.a.codes[rows], clean=job.a.clean[rows], scales=job.a.scales[rows])
-        bad, count = check_bound(stripe, job.b, result[rows])
+        bad, count = check_bound(stripe, job.b, result[rows], sparse=job.sparse)
         failures += len(bad)
         checked += count
     expect(not failures, f"{failures} outputs of the MXFP8 GEMM break the bound")
     log.info("memory, record and registers match the model; %d outputs within the bound", checked)
 
 
-def report_steps(steps, first_read, last_store):
-    """Log the K-step count and span, where the array idles, and the window's ends."""
+def report_steps(steps, first_read, last_store, activity):
+    """Log the K-step count and span, where the array idles, the window's ends, and the stores around the last K-step."""
     expect(steps, "no K-step seen")
     idle = sorted(((later - earlier - 1, earlier + 1) for earlier, later in zip(steps, steps[1:]) if later - earlier > 1), reverse=True)
     log.info("first read at %d, first K-step %d cycles later at %d, %d K-steps from %d to %d with %d idle cycles between "
              "(%d gaps), last K-step %d cycles before the last store response at %d", first_read, steps[0] - first_read, steps[0],
              len(steps), steps[0], steps[-1], steps[-1] - steps[0] + 1 - len(steps), len(idle), last_store - steps[-1], last_store)
     log.info("longest idle stretches of the array (cycles, from cycle): %s", idle[:LONGEST_IDLE])
+
+    # Split the tail at the last store request
+    stores, responses = activity.stores, activity.store_responses
+    expect(stores and responses, "no store request or B response seen")
+    log.info("store requests %d to %d, B responses %d to %d; after the last K-step %d of %d requests and %d of %d responses, "
+             "the last request %d cycles after it", stores[0], stores[-1], responses[0], responses[-1],
+             len(activity.between(stores, steps[-1], last_store)), len(stores), len(activity.between(responses, steps[-1], last_store)),
+             len(responses), stores[-1] - steps[-1])
+    drains = activity.drains
+    expect(drains, "no drain write seen")
+    log.info("drain writes: %d words, %d after the last K-step, the last %d cycles after it; a drain port waited %d cycles and "
+             "a DMA read port %d cycles", len(drains), len(activity.between(drains, steps[-1], last_store)), drains[-1] - steps[-1],
+             len(activity.drain_waits), len(activity.store_read_waits))
 
 
 def report_tiles(job, steps, reads, first_read):
@@ -247,17 +273,27 @@ def check_target4(job, dump, activity):
     first_read, last_store = dump.window
     expect(activity.reads and activity.reads[0][0] == first_read,
            f"the probe's first DMA read request ({activity.reads[0][0] if activity.reads else None}) is not the memory's ({first_read})")
+    expect(activity.store_responses and activity.store_responses[-1] == last_store,
+           f"the probe's last store B response ({activity.store_responses[-1] if activity.store_responses else None}) "
+           f"is not the memory's ({last_store})")
     steps = activity.steps
     span = last_store - first_read
     utilization = job.ideal / span
-    label = f"{TILE}x{TILE} tiles" if job.kind == "tiled" else "panel layout"
-    log.info("target 4, %s: %d ideal cycles over %d measured cycles (first read %d, last store response %d) = %.1f%% (target %.0f%%)",
-             label, job.ideal, span, first_read, last_store, 100 * utilization, 100 * TARGET)
-    report_steps(steps, first_read, last_store)
+    if job.sparse:
+        log.info("target 4 with 2:4 B, panel layout: %d measured cycles (first read %d, last store response %d) for a sparse ideal "
+                 "of %d, %.1f%% of it (limit %d cycles)", span, first_read, last_store, job.ideal, 100 * utilization, SPARSE_LIMIT)
+    else:
+        label = f"{TILE}x{TILE} tiles" if job.kind == "tiled" else "panel layout"
+        log.info("target 4, %s: %d ideal cycles over %d measured cycles (first read %d, last store response %d) = %.1f%% (target %.0f%%)",
+                 label, job.ideal, span, first_read, last_store, 100 * utilization, 100 * TARGET)
+    report_steps(steps, first_read, last_store, activity)
     if job.kind == "tiled":
         report_tiles(job, steps, activity.reads, first_read)
     expect(len(steps) == job.ideal, f"{len(steps)} K-steps, expected {job.ideal}")
-    expect(utilization >= TARGET, f"MXFP8 utilization {100 * utilization:.1f}% is below the {100 * TARGET:.0f}% of target 4")
+    if job.sparse:
+        expect(span <= SPARSE_LIMIT, f"the sparse job took {span} cycles, {span - SPARSE_LIMIT} over its limit of {SPARSE_LIMIT}")
+    else:
+        expect(utilization >= TARGET, f"MXFP8 utilization {100 * utilization:.1f}% is below the {100 * TARGET:.0f}% of target 4")
 
 
 def check_under_gemm(job, activity, marks):
@@ -305,7 +341,7 @@ def check(job, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("step", choices=("prepare", "check"))
-    parser.add_argument("--job", choices=("panel", "tiled", "under_gemm"), default="panel")
+    parser.add_argument("--job", choices=("panel", "sparse", "tiled", "under_gemm"), default="panel")
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=112)
     args = parser.parse_args()

@@ -34,6 +34,7 @@ endef
 
 $(eval $(call perf_test,top_perf,panel,112,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_perf_tiled,tiled,116,$(PERF_TARGET4_MEMORY)))
+$(eval $(call perf_test,top_perf_sparse,sparse,117,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_dma_under_gemm,under_gemm,114,$(PERF_UNDER_GEMM_MEMORY)))
 
 .PHONY: perf-sv perf-sv-tiled
