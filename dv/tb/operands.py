@@ -83,7 +83,9 @@ def make_sparse_operand(rng, fmt, rows, k):
     np.put_along_axis(kept, order[..., :2], True, axis=-1)
     values = np.where(kept.reshape(rows, k), values, np.float32(0))
     codes, scales, _ = quant.quantize_matrix(fmt, values)
-    codes = codes.astype(np.int64)
+
+    # Write every zero as +0, because compression stores a zero of a group as +0
+    codes = np.where(model_sparse.is_zero(fmt, codes), 0, codes).astype(np.int64)
     dense = Operand(fmt, rows, k, codes, codes.copy(), scales.astype(np.int64), row_bytes(fmt, k))
     return dense, model_sparse.compress_operand(fmt, dense.clean, dense.scales)
 
