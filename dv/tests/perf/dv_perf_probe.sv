@@ -71,16 +71,19 @@ module dv_perf_probe
     end
   end
 
-  // Record K-steps, DMA read and write requests, R beats, store B responses, drain writes, and the waits on R and on the
-  // drain and DMA ports
+  // Record handshakes, K-steps and port waits
   always @(negedge clk) begin
     if (file != 0 && rst_n === 1'b1) begin
       if (array_step === 1'b1) $fdisplay(file, "S %0d", cycle);
       if (arvalid === 1'b1 && arready === 1'b1 && arid < DMA_RD_IDS) begin
         $fdisplay(file, "A %0d %0d %0h", cycle, arid, araddr);
       end
-      if (awvalid === 1'b1 && awready === 1'b1 && awid < DMA_WR_IDS) $fdisplay(file, "Q %0d", cycle);
-      if (bvalid === 1'b1 && bready === 1'b1 && bid < DMA_WR_IDS) $fdisplay(file, "B %0d", cycle);
+      if (awvalid === 1'b1 && awready === 1'b1 && awid < DMA_WR_IDS) begin
+        $fdisplay(file, "Q %0d", cycle);
+      end
+      if (bvalid === 1'b1 && bready === 1'b1 && bid < DMA_WR_IDS) begin
+        $fdisplay(file, "B %0d", cycle);
+      end
       if (rvalid === 1'b1 && rready !== 1'b1) begin
         $fdisplay(file, "W %0d", cycle);
       end else if (rvalid === 1'b1 && rid < DMA_RD_IDS) begin
@@ -90,7 +93,9 @@ module dv_perf_probe
         $fdisplay(file, "P %0d", cycle);
       end
       for (int port = SPM_PORT_DRAIN; port < SPM_PORT_DRAIN + DRAIN_PORTS; port++) begin
-        if (port_spm_valid[port] === 1'b1 && spm_port_ready[port] === 1'b1) $fdisplay(file, "D %0d", cycle);
+        if (port_spm_valid[port] === 1'b1 && spm_port_ready[port] === 1'b1) begin
+          $fdisplay(file, "D %0d", cycle);
+        end
       end
       if ((port_spm_valid[SPM_PORT_DRAIN+:DRAIN_PORTS] & ~spm_port_ready[SPM_PORT_DRAIN+:DRAIN_PORTS]) != '0) begin
         $fdisplay(file, "G %0d", cycle);
