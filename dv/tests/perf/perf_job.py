@@ -27,7 +27,7 @@ DEPTH = 1024
 FMT_E4M3 = 2
 BEAT_BYTES = 64
 
-# Targets: array busy over the measured window, DMA R beats per cycle
+# Targets: array busy over the measured window, cycles of the sparse job, DMA R beats per cycle
 TARGET = 0.90
 SPARSE_LIMIT = 19_275
 LOAD_RATE = 0.9
