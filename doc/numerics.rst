@@ -252,9 +252,10 @@ Stage       What it holds                                     Registers
             added to the block's earlier steps, the same sum  ``spec_s4``, ``exp_base_s4``,
             less one, and the exponent of the window's bit 0  ``exp_high_less_s4``
 5           The normalized block value, and the operand of    ``tree_acc_block_s5``,
-            the block's merge, unpacked                       ``merge_operand_s5``
-Merge 1     Exponent compare, aligned operands added and      ``u_fadd.magnitude_main_s1``,
-            subtracted                                        ``u_fadd.exp_s1``, ``u_fadd.lost_s1``
+            the block's merge, unpacked and aligned against   ``merge_operand_s5``,
+            the block                                         ``merge_align_s5``
+Merge 1     Aligned operands added and subtracted             ``u_fadd.magnitude_main_s1``,
+                                                              ``u_fadd.exp_s1``, ``u_fadd.lost_s1``
 Merge 2     Leading one found, sum rounded or normalized      ``acc_phase``
             and written to its phase
 =========== ================================================= ====================================
@@ -292,6 +293,18 @@ tile starts from zero. The result of the merge before it is taken as it is
 written, and so are a phase 1 clear and a reload in that cycle, in the
 order the phase registers take them. The adder gives its result unpacked
 for this as well, so that no unpack follows the result select.
+
+The operand's alignment against the block (which exponent is larger,
+whether the other lies 32 or more below, and both shift amounts) is
+registered with it, so the adder's first cycle starts at the alignment
+shifters. For an operand from a phase register it is computed from that
+register's exponent and the block exponent, which stage 4 gives well
+ahead of its significand. For the result of the merge before, the adder's
+second cycle aligns every exponent that its result can take (255 for Inf
+and NaN, 1, each rounding candidate and the normalized exponent) and picks
+one with the result's own case, so only the leading-zero count comes ahead
+of a subtract. The normalized exponent is aligned for both wraps of its
+8-bit field, and the field's borrow picks one.
 
 The two buffers alternate from tile to tile. Until the first done pulse
 after reset the phase outputs carry no result. ``pe_array_phase0`` and ``pe_array_phase1`` always show the

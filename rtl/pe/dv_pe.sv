@@ -71,6 +71,7 @@ module dv_pe
   logic            [     PE_SLOTS-1:0]                  mul_tree_neg_s3;
 
   dv_pe_ctl_t                                           tree_acc_ctl_s4;
+  logic signed     [    PE_BEXP_W-1:0]                  tree_acc_exp_s4;
   dv_pe_ctl_t                                           tree_acc_ctl_s5;
   dv_pe_fop_t                                           tree_acc_block_s5;
 
@@ -248,6 +249,7 @@ module dv_pe
       .mul_tree_mag_s3      (mul_tree_mag_s3),
       .mul_tree_neg_s3      (mul_tree_neg_s3),
       .tree_acc_ctl_s4      (tree_acc_ctl_s4),
+      .tree_acc_exp_s4      (tree_acc_exp_s4),
       .tree_acc_ctl_s5      (tree_acc_ctl_s5),
       .tree_acc_block_s5    (tree_acc_block_s5)
   );
@@ -257,6 +259,7 @@ module dv_pe
       .clk                  (clk),
       .rst_n                (rst_n),
       .tree_acc_ctl_s4      (tree_acc_ctl_s4),
+      .tree_acc_exp_s4      (tree_acc_exp_s4),
       .tree_acc_ctl_s5      (tree_acc_ctl_s5),
       .tree_acc_block_s5    (tree_acc_block_s5),
       .array_pe_reload_valid(array_pe_reload_valid),

@@ -3,44 +3,51 @@
 module dv_pe_acc
   import dv_pe_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Block markers are not needed past stage 5
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dv_pe_ctl_t        tree_acc_ctl_s4,
-    input  dv_pe_ctl_t        tree_acc_ctl_s5,
+    input  dv_pe_ctl_t                  tree_acc_ctl_s4,
+    input  dv_pe_ctl_t                  tree_acc_ctl_s5,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  dv_pe_fop_t        tree_acc_block_s5,
-    input  logic              array_pe_reload_valid,
-    input  logic       [31:0] array_pe_reload_data,
-    input  logic              pe_acc_reload_buffer,
-    output logic              pe_array_done_valid,
-    output logic       [31:0] pe_array_phase0,
-    output logic       [31:0] pe_array_phase1
+    input  logic signed [PE_BEXP_W-1:0] tree_acc_exp_s4,
+    input  dv_pe_fop_t                  tree_acc_block_s5,
+    input  logic                        array_pe_reload_valid,
+    input  logic        [         31:0] array_pe_reload_data,
+    input  logic                        pe_acc_reload_buffer,
+    output logic                        pe_array_done_valid,
+    output logic        [         31:0] pe_array_phase0,
+    output logic        [         31:0] pe_array_phase1
 );
 
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned PHASES = 2;
 
-  logic       [BUFFERS-1:0][PHASES-1:0][31:0] acc_phase;
-  logic                                       phase_next;
-  logic                                       drain_buffer;
-  logic                                       tile_done;
+  logic          [BUFFERS-1:0][PHASES-1:0][31:0] acc_phase;
+  logic                                          phase_next;
+  logic                                          drain_buffer;
+  logic                                          tile_done;
 
-  logic                                       merge_phase;
-  logic                                       phase_after;
-  logic                                       entry_phase;
-  logic       [BUFFERS-1:0][PHASES-1:0]       entry_select;
-  logic                                       operand_from_result;
-  logic       [       31:0]                   operand_held;
-  dv_pe_fop_t                                 operand_next;
-  dv_pe_fop_t                                 merge_operand_s5;
-  logic                                       merge_buffer_a1;
-  logic                                       merge_phase_a1;
-  logic                                       merge_tile_last_a1;
-  logic                                       result_valid;
-  logic       [       31:0]                   result;
-  dv_pe_fop_t                                 result_op;
+  logic                                          merge_phase;
+  logic                                          phase_after;
+  logic                                          entry_phase;
+  logic          [BUFFERS-1:0][PHASES-1:0]       entry_select;
+  logic                                          operand_from_result;
+  logic          [       31:0]                   operand_held;
+  logic          [       31:0]                   held_phase;
+  logic                                          held_from_phase;
+  logic                                          held_from_reload;
+  dv_pe_fop_t                                    operand_next;
+  dv_pe_fop_t                                    merge_operand_s5;
+  dv_pe_falign_t                                 align_next;
+  dv_pe_falign_t                                 merge_align_s5;
+  logic                                          merge_buffer_a1;
+  logic                                          merge_phase_a1;
+  logic                                          merge_tile_last_a1;
+  logic                                          result_valid;
+  logic          [       31:0]                   result;
+  dv_pe_fop_t                                    result_op;
+  dv_pe_falign_t                                 result_align;
 
   // Block b of a tile merges into phase b mod 2; the tile's first block
   // starts phase 0 from +0 unless the tile reloads it
@@ -61,11 +68,13 @@ module dv_pe_acc
   // stage 5. It is the value that the selected phase register will hold in
   // the merge cycle, or +0 without a select, so this cycle's writes to that
   // phase are taken in the same order as the phase registers take them. The
-  // merge result bypasses its phase register, which leaves only the exponent
-  // compare and the shifters ahead of the adders in the first merge cycle.
+  // merge result bypasses its phase register.
   always_comb begin
     operand_from_result = 1'b0;
     operand_held = FP32_POS_ZERO;
+    held_phase = FP32_POS_ZERO;
+    held_from_phase = 1'b0;
+    held_from_reload = 1'b0;
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
         logic        result_write;
@@ -87,28 +96,53 @@ module dv_pe_acc
         if (entry_select[buffer][phase]) begin
           operand_from_result = operand_from_result || result_write;
           operand_held = operand_held | (result_write ? FP32_POS_ZERO : held);
+          held_phase = held_phase | acc_phase[buffer][phase];
+          if (!result_write && !phase_clear) begin
+            held_from_reload = phase_reload && (phase == 0);
+            held_from_phase  = !phase_reload;
+          end
         end
       end
     end
     operand_next = operand_from_result ? result_op : fp32_unpack(operand_held);
   end
 
+  // Register the operand's alignment against the entering block with it, so
+  // that the first merge cycle starts at the shifters. The adder aligns its
+  // own result, because the bypassed exponent settles too late for a
+  // compare. Each held source is aligned on its own, so that a reload, which
+  // arrives late from the array, only drives the last select.
+  always_comb begin
+    if (operand_from_result) begin
+      align_next = result_align;
+    end else if (held_from_reload) begin
+      align_next = fadd_align(fp32_unpack(array_pe_reload_data).exp, tree_acc_exp_s4);
+    end else if (held_from_phase) begin
+      align_next = fadd_align(fp32_unpack(held_phase).exp, tree_acc_exp_s4);
+    end else begin
+      align_next = fadd_align(PE_BEXP_W'(1), tree_acc_exp_s4);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tree_acc_ctl_s4.valid) begin
       merge_operand_s5 <= operand_next;
+      merge_align_s5   <= align_next;
     end
   end
 
   dv_pe_fadd_core u_fadd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fadd_in_valid (tree_acc_ctl_s5.valid),
-      .fadd_in_a     (merge_operand_s5),
-      .fadd_in_b     (tree_acc_block_s5),
-      .fadd_in_align (fadd_align(merge_operand_s5.exp, tree_acc_block_s5.exp)),
-      .fadd_out_valid(result_valid),
-      .fadd_out_sum  (result),
-      .fadd_out_op   (result_op)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fadd_in_valid      (tree_acc_ctl_s5.valid),
+      .fadd_in_a          (merge_operand_s5),
+      .fadd_in_b          (tree_acc_block_s5),
+      .fadd_in_align      (merge_align_s5),
+      .fadd_in_next_exp   (tree_acc_exp_s4),
+      .fadd_out_valid     (result_valid),
+      .fadd_out_sum       (result),
+      .fadd_out_op        (result_op),
+      .fadd_out_next_align(result_align)
   );
 
   // Merge pipeline markers

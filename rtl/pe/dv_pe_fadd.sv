@@ -44,16 +44,18 @@ module dv_pe_fadd
   end
 
   dv_pe_fadd_core u_core (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fadd_in_valid (valid_i1),
-      .fadd_in_a     (operand_a_i1),
-      .fadd_in_b     (operand_b_i1),
-      .fadd_in_align (align_i1),
-      .fadd_out_valid(core_valid),
-      .fadd_out_sum  (core_sum),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fadd_in_valid      (valid_i1),
+      .fadd_in_a          (operand_a_i1),
+      .fadd_in_b          (operand_b_i1),
+      .fadd_in_align      (align_i1),
+      .fadd_in_next_exp   ('0),
+      .fadd_out_valid     (core_valid),
+      .fadd_out_sum       (core_sum),
       /* verilator lint_off PINCONNECTEMPTY */
-      .fadd_out_op   ()
+      .fadd_out_op        (),
+      .fadd_out_next_align()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

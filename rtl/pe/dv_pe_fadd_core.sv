@@ -3,15 +3,17 @@
 module dv_pe_fadd_core
   import dv_pe_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 fadd_in_valid,
-    input  dv_pe_fop_t           fadd_in_a,
-    input  dv_pe_fop_t           fadd_in_b,
-    input  dv_pe_falign_t        fadd_in_align,
-    output logic                 fadd_out_valid,
-    output logic          [31:0] fadd_out_sum,
-    output dv_pe_fop_t           fadd_out_op
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          fadd_in_valid,
+    input  dv_pe_fop_t                    fadd_in_a,
+    input  dv_pe_fop_t                    fadd_in_b,
+    input  dv_pe_falign_t                 fadd_in_align,
+    input  logic signed   [PE_BEXP_W-1:0] fadd_in_next_exp,
+    output logic                          fadd_out_valid,
+    output logic          [         31:0] fadd_out_sum,
+    output dv_pe_fop_t                    fadd_out_op,
+    output dv_pe_falign_t                 fadd_out_next_align
 );
 
   localparam int unsigned EXT_W = PE_SIG_W + 3;
@@ -24,81 +26,94 @@ module dv_pe_fadd_core
   localparam int unsigned ROUND_SHIFTS = 5;
   localparam logic signed [PE_BEXP_W-1:0] EXP_MAX = PE_BEXP_W'(255);
 
-  logic        [       EXT_W-1:0]                 a_shifted;
-  logic        [       EXT_W-1:0]                 b_shifted;
-  logic        [       LZC_W-1:0]                 a_reversed;
-  logic        [       LZC_W-1:0]                 b_reversed;
-  logic        [ LZC_COUNT_W-1:0]                 a_trailing_zeros;
-  logic        [ LZC_COUNT_W-1:0]                 b_trailing_zeros;
-  logic                                           a_shifted_lost;
-  logic                                           b_shifted_lost;
-  logic        [       SUM_W-1:0]                 a_marker;
-  logic        [       SUM_W-1:0]                 b_marker;
-  logic        [       EXT_W-1:0]                 a_ext;
-  logic        [       EXT_W-1:0]                 b_ext;
-  logic                                           lost;
-  logic                                           subtract;
-  logic signed [   PE_BEXP_W-1:0]                 larger_exp;
-  logic        [       SUM_W-1:0]                 a_sum;
-  logic        [       SUM_W-1:0]                 a_diff;
-  logic        [       SUM_W-1:0]                 a_diff_reversed;
-  logic        [       SUM_W-1:0]                 a_far_diff;
-  logic        [       SUM_W-1:0]                 b_sum;
-  logic        [       SUM_W-1:0]                 b_diff;
-  logic        [       SUM_W-1:0]                 b_far_diff;
-  logic        [       SUM_W-1:0]                 magnitude_main;
-  logic        [       SUM_W-1:0]                 magnitude_other;
-  logic                                           sign_main;
-  logic                                           sign_other;
+  logic          [       EXT_W-1:0]                 a_shifted;
+  logic          [       EXT_W-1:0]                 b_shifted;
+  logic          [       LZC_W-1:0]                 a_reversed;
+  logic          [       LZC_W-1:0]                 b_reversed;
+  logic          [ LZC_COUNT_W-1:0]                 a_trailing_zeros;
+  logic          [ LZC_COUNT_W-1:0]                 b_trailing_zeros;
+  logic                                             a_shifted_lost;
+  logic                                             b_shifted_lost;
+  logic          [       SUM_W-1:0]                 a_marker;
+  logic          [       SUM_W-1:0]                 b_marker;
+  logic          [       EXT_W-1:0]                 a_ext;
+  logic          [       EXT_W-1:0]                 b_ext;
+  logic                                             lost;
+  logic                                             subtract;
+  logic signed   [   PE_BEXP_W-1:0]                 larger_exp;
+  logic          [       SUM_W-1:0]                 a_sum;
+  logic          [       SUM_W-1:0]                 a_diff;
+  logic          [       SUM_W-1:0]                 a_diff_reversed;
+  logic          [       SUM_W-1:0]                 a_far_diff;
+  logic          [       SUM_W-1:0]                 b_sum;
+  logic          [       SUM_W-1:0]                 b_diff;
+  logic          [       SUM_W-1:0]                 b_far_diff;
+  logic          [       SUM_W-1:0]                 magnitude_main;
+  logic          [       SUM_W-1:0]                 magnitude_other;
+  logic                                             sign_main;
+  logic                                             sign_other;
 
-  logic                                           valid_s1;
-  logic        [       SUM_W-1:0]                 magnitude_main_s1;
-  logic        [       SUM_W-1:0]                 magnitude_other_s1;
-  logic                                           subtract_s1;
-  logic                                           sign_main_s1;
-  logic                                           sign_other_s1;
-  logic                                           use_other;
-  logic        [       SUM_W-1:0]                 magnitude_s1;
-  logic                                           sign_s1;
-  logic                                           lost_s1;
-  logic signed [   PE_BEXP_W-1:0]                 exp_s1;
-  logic        [       SUM_W-1:0]                 limit_marker_s1;
-  logic                                           zero_sign_s1;
-  logic                                           nan_s1;
-  logic                                           inf_s1;
-  logic                                           inf_sign_s1;
+  logic                                             valid_s1;
+  logic          [       SUM_W-1:0]                 magnitude_main_s1;
+  logic          [       SUM_W-1:0]                 magnitude_other_s1;
+  logic                                             subtract_s1;
+  logic                                             sign_main_s1;
+  logic                                             sign_other_s1;
+  logic                                             use_other;
+  logic          [       SUM_W-1:0]                 magnitude_s1;
+  logic                                             sign_s1;
+  logic                                             lost_s1;
+  logic signed   [   PE_BEXP_W-1:0]                 exp_s1;
+  logic          [       SUM_W-1:0]                 limit_marker_s1;
+  logic                                             zero_sign_s1;
+  logic                                             nan_s1;
+  logic                                             inf_s1;
+  logic                                             inf_sign_s1;
 
-  logic        [       SUM_W-1:0]                 lead_search;
-  logic        [ LZC_COUNT_W-1:0]                 lead_count;
-  logic        [ROUND_SHIFTS-1:0]                 round_select;
-  logic                                           round_path;
+  logic          [       SUM_W-1:0]                 lead_search;
+  logic          [ LZC_COUNT_W-1:0]                 lead_count;
+  logic          [ROUND_SHIFTS-1:0]                 round_select;
+  logic                                             round_path;
 
-  logic        [ROUND_SHIFTS-1:0][    KEPT_W-1:0] round_kept_by_shift;
-  logic        [ROUND_SHIFTS-1:0]                 round_bit_by_shift;
-  logic        [ROUND_SHIFTS-1:0]                 round_sticky_by_shift;
-  logic        [ROUND_SHIFTS-1:0]                 round_low_ones_by_shift;
-  logic        [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] round_field_by_shift;
-  logic        [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] carry_field_by_shift;
-  logic        [ROUND_SHIFTS-1:0]                 round_huge_by_shift;
-  logic        [ROUND_SHIFTS-1:0]                 carry_huge_by_shift;
-  logic        [      KEPT_W-1:0]                 round_kept;
-  logic                                           round_bit;
-  logic                                           round_sticky;
-  logic        [  FP32_EXP_W-1:0]                 round_field;
-  logic        [  FP32_EXP_W-1:0]                 carry_field;
-  logic                                           round_huge;
-  logic                                           carry_huge;
-  logic                                           round_low_ones;
-  logic                                           round_up;
-  logic        [      KEPT_W-2:0]                 round_fraction;
-  logic                                           round_msb;
-  logic                                           round_carry;
-  logic                                           round_overflow;
+  logic          [ROUND_SHIFTS-1:0][    KEPT_W-1:0] round_kept_by_shift;
+  logic          [ROUND_SHIFTS-1:0]                 round_bit_by_shift;
+  logic          [ROUND_SHIFTS-1:0]                 round_sticky_by_shift;
+  logic          [ROUND_SHIFTS-1:0]                 round_low_ones_by_shift;
+  logic          [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] round_field_by_shift;
+  logic          [ROUND_SHIFTS-1:0][FP32_EXP_W-1:0] carry_field_by_shift;
+  logic          [ROUND_SHIFTS-1:0]                 round_huge_by_shift;
+  logic          [ROUND_SHIFTS-1:0]                 carry_huge_by_shift;
+  logic          [      KEPT_W-1:0]                 round_kept;
+  logic                                             round_bit;
+  logic                                             round_sticky;
+  logic          [  FP32_EXP_W-1:0]                 round_field;
+  logic          [  FP32_EXP_W-1:0]                 carry_field;
+  logic                                             round_huge;
+  logic                                             carry_huge;
+  logic                                             round_low_ones;
+  logic                                             round_up;
+  logic          [      KEPT_W-2:0]                 round_fraction;
+  logic                                             round_msb;
+  logic                                             round_carry;
+  logic                                             round_overflow;
 
-  logic        [       SUM_W-1:0]                 normalized;
-  logic        [  FP32_EXP_W-1:0]                 normal_field;
+  logic          [       SUM_W-1:0]                 normalized;
+  logic          [  FP32_EXP_W-1:0]                 normal_field;
 
-  logic                                           result_sign;
+  logic                                             result_sign;
+
+  logic                                             normal_keep;
+  logic                                             carry_keep;
+  logic                                             round_keep;
+  logic          [  FP32_EXP_W-1:0]                 normal_base;
+  logic                                             normal_borrow;
+  logic signed   [     PE_BEXP_W:0]                 base_minus_next;
+  logic signed   [     PE_BEXP_W:0]                 next_minus_base;
+  dv_pe_falign_t                                    align_normal;
+  dv_pe_falign_t                                    align_round;
+  dv_pe_falign_t                                    align_carry;
+  dv_pe_falign_t                                    align_one;
+  dv_pe_falign_t                                    align_special;
 
   // Operand a is an FP32 value, and operand b is normalized unless its
   // exponent is 1 (an FP32 value or a block value). The sum can then only
@@ -392,14 +407,14 @@ module dv_pe_fadd_core
   // Each case sets the fields that fp32_unpack gives for its packed value,
   // with the zero test on each exponent candidate ahead of the select.
   always_comb begin
-    logic                  normal_keep;
-    logic                  carry_keep;
-    logic                  round_keep;
+    normal_keep = normalized[SUM_W-1] && (normal_field != '0);
+    carry_keep  = (carry_field != '0);
+    round_keep  = round_msb && (round_field != '0);
+  end
+
+  always_comb begin
     logic [FP32_EXP_W-1:0] field;
     logic                  hidden;
-    normal_keep = normalized[SUM_W-1] && (normal_field != '0);
-    carry_keep = (carry_field != '0);
-    round_keep = round_msb && (round_field != '0);
     fadd_out_op.sign = result_sign;
     fadd_out_op.nan = nan_s1;
     fadd_out_op.infinite = 1'b0;
@@ -428,6 +443,46 @@ module dv_pe_fadd_core
     end
     fadd_out_op.sig[PE_SIG_W-1] = hidden;
     fadd_out_op.exp = hidden ? PE_BEXP_W'(field) : PE_BEXP_W'(1);
+  end
+
+  // Align every exponent that the result can take against the exponent of
+  // the next b operand, and pick one as the unpacked result does. Only the
+  // leading-zero count of the normalizing path then lies ahead of a
+  // subtract, so that the merge loop can register the alignment with its
+  // operand. The normalizing exponent wraps like its 8-bit field, so both
+  // wraps are aligned and the field's borrow picks one.
+  always_comb begin
+    normal_base = exp_s1[FP32_EXP_W-1:0] + FP32_EXP_W'(1);
+    normal_borrow = ((FP32_EXP_W + 1)'(normal_base) < (FP32_EXP_W + 1)'(lead_count));
+    base_minus_next = (PE_BEXP_W + 1)'(normal_base) - (PE_BEXP_W + 1)'(fadd_in_next_exp);
+    next_minus_base = (PE_BEXP_W + 1)'(fadd_in_next_exp) - (PE_BEXP_W + 1)'(normal_base);
+    if (normal_borrow) begin
+      align_normal = fadd_align_diff(
+        base_minus_next + (PE_BEXP_W + 1)'(256) - (PE_BEXP_W + 1)'(lead_count),
+        next_minus_base - (PE_BEXP_W + 1)'(256) + (PE_BEXP_W + 1)'(lead_count)
+      );
+    end else begin
+      align_normal = fadd_align_diff(
+        base_minus_next - (PE_BEXP_W + 1)'(lead_count),
+        next_minus_base + (PE_BEXP_W + 1)'(lead_count)
+      );
+    end
+    align_round   = fadd_align(PE_BEXP_W'(round_field), fadd_in_next_exp);
+    align_carry   = fadd_align(PE_BEXP_W'(carry_field), fadd_in_next_exp);
+    align_one     = fadd_align(PE_BEXP_W'(1), fadd_in_next_exp);
+    align_special = fadd_align(PE_BEXP_W'(255), fadd_in_next_exp);
+  end
+
+  always_comb begin
+    if (nan_s1 || inf_s1 || (round_path && round_overflow)) begin
+      fadd_out_next_align = align_special;
+    end else if (!round_path) begin
+      fadd_out_next_align = normal_keep ? align_normal : align_one;
+    end else if (round_carry) begin
+      fadd_out_next_align = carry_keep ? align_carry : align_one;
+    end else begin
+      fadd_out_next_align = round_keep ? align_round : align_one;
+    end
   end
 
   assign fadd_out_valid = valid_s1;

@@ -295,6 +295,18 @@ package dv_pe_pkg;
     align.shift_b = ~(~exp_a[PE_ALIGN_SHIFT_W-1:0] + exp_b[PE_ALIGN_SHIFT_W-1:0]);
     return align;
   endfunction
+
+  // The same alignment from both exponent differences
+  function automatic dv_pe_falign_t fadd_align_diff(logic signed [PE_BEXP_W:0] a_minus_b,
+                                                    logic signed [PE_BEXP_W:0] b_minus_a);
+    dv_pe_falign_t align;
+    align.a_larger = !a_minus_b[PE_BEXP_W];
+    align.a_far = |b_minus_a[PE_BEXP_W-1:PE_ALIGN_SHIFT_W];
+    align.b_far = |a_minus_b[PE_BEXP_W-1:PE_ALIGN_SHIFT_W];
+    align.shift_a = b_minus_a[PE_ALIGN_SHIFT_W-1:0];
+    align.shift_b = a_minus_b[PE_ALIGN_SHIFT_W-1:0];
+    return align;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_on UNUSEDPARAM */

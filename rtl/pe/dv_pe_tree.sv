@@ -14,6 +14,7 @@ module dv_pe_tree
     input  logic        [ PE_SLOTS-1:0][PE_ALIGN_W-1:0] mul_tree_mag_s3,
     input  logic        [ PE_SLOTS-1:0]                 mul_tree_neg_s3,
     output dv_pe_ctl_t                                  tree_acc_ctl_s4,
+    output logic signed [PE_BEXP_W-1:0]                 tree_acc_exp_s4,
     output dv_pe_ctl_t                                  tree_acc_ctl_s5,
     output dv_pe_fop_t                                  tree_acc_block_s5
 );
@@ -282,10 +283,11 @@ module dv_pe_tree
     end
   end
 
-  // Markers of the block that enters stage 5 next
+  // Markers and exponent of the block that enters stage 5 next
   always_comb begin
     tree_acc_ctl_s4 = ctl_s4;
     tree_acc_ctl_s4.valid = ctl_s4.valid && ctl_s4.block_last;
+    tree_acc_exp_s4 = block_value.exp;
   end
 
   // Stage 5 registers: one normalized block value per finished block

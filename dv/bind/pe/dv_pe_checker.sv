@@ -4,25 +4,27 @@ module dv_pe_checker
   import dv_pkg::*;
   import dv_pe_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                                clk,
+    input logic                                rst_n,
     // Only some of the markers matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dv_step_ctl_t              array_pe_ctl,
-    input logic                      array_pe_reload_valid,
-    input logic                      entry_buffer,
-    input logic                      drain_buffer,
-    input dv_pe_ctl_t                merge_ctl,
+    input dv_step_ctl_t                        array_pe_ctl,
+    input logic                                array_pe_reload_valid,
+    input logic                                entry_buffer,
+    input logic                                drain_buffer,
+    input dv_pe_ctl_t                          merge_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      merge_phase_next,
-    input logic         [ 3:0][31:0] acc_phase,
-    input dv_pe_fop_t                merge_operand,
-    input logic                      merge_result_valid,
-    input logic         [31:0]       merge_result,
-    input dv_pe_fop_t                merge_result_op,
-    input logic                      pe_array_done_valid,
-    input logic         [31:0]       pe_array_phase0,
-    input logic         [31:0]       pe_array_phase1
+    input logic                                merge_phase_next,
+    input logic          [          3:0][31:0] acc_phase,
+    input dv_pe_fop_t                          merge_operand,
+    input dv_pe_falign_t                       merge_align,
+    input logic signed   [PE_BEXP_W-1:0]       merge_block_exp,
+    input logic                                merge_result_valid,
+    input logic          [         31:0]       merge_result,
+    input dv_pe_fop_t                          merge_result_op,
+    input logic                                pe_array_done_valid,
+    input logic          [         31:0]       pe_array_phase0,
+    input logic          [         31:0]       pe_array_phase1
 );
 
   localparam int unsigned STEP_COUNT_W = 4;
@@ -168,6 +170,14 @@ module dv_pe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_ctl.valid |-> (merge_operand == fp32_unpack(
       merge_operand_expected
+  )));
+
+  // Match the alignment that was registered a cycle early to the one of the
+  // merge's own operands
+  a_merge_align_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_ctl.valid |-> (merge_align == fadd_align(
+      merge_operand.exp, merge_block_exp
   )));
 
   // Give the merge result unpacked exactly as its packed value unpacks

@@ -11,6 +11,8 @@ bind dv_pe dv_pe_checker u_dv_pe_checker (
     .merge_phase_next(u_acc.phase_next),
     .acc_phase(u_acc.acc_phase),
     .merge_operand(u_acc.merge_operand_s5),
+    .merge_align(u_acc.merge_align_s5),
+    .merge_block_exp(u_acc.tree_acc_block_s5.exp),
     .merge_result_valid(u_acc.result_valid),
     .merge_result(u_acc.result),
     .merge_result_op(u_acc.result_op),
