@@ -1,8 +1,7 @@
-// Carry-select adder
+// Parallel-prefix adder
 
 module dv_pe_add #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned SECTION_W = 8
+    parameter int unsigned WIDTH = 32
 ) (
     input  logic [WIDTH-1:0] add_a,
     input  logic [WIDTH-1:0] add_b,
@@ -10,38 +9,38 @@ module dv_pe_add #(
     output logic [WIDTH-1:0] add_sum
 );
 
-  localparam int unsigned SECTIONS = (WIDTH + SECTION_W - 1) / SECTION_W;
+  localparam int unsigned LEVELS = $clog2(WIDTH);
 
-  // Every section adds for both carries in, and the carries only select.
-  // Synthesis maps a plain adder in a large design to a ripple chain, and
-  // the sections keep that chain short.
-  for (genvar section = 0; section < SECTIONS; section++) begin : g_section
-    localparam int unsigned LOW = section * SECTION_W;
-    localparam int unsigned BITS = (WIDTH - LOW < SECTION_W) ? WIDTH - LOW : SECTION_W;
+  logic [WIDTH-1:0] generate_bit;
+  logic [WIDTH-1:0] propagate_bit;
+  logic [WIDTH-1:0] group_generate;
+  logic [WIDTH-1:0] group_propagate;
+  logic [WIDTH-1:0] next_generate;
+  logic [WIDTH-1:0] next_propagate;
 
-    logic          carry_in;
-    // The carry out of the top section is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic          carry_out;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [BITS:0] sum_carry_clear;
-    logic [BITS:0] sum_carry_set;
-
-    if (section == 0) begin : g_first
-      assign carry_in = add_carry;
-    end else begin : g_next
-      assign carry_in = g_section[section-1].carry_out;
+  // The carries are built as an explicit Kogge-Stone tree, because
+  // synthesis maps a plain adder in a large design to a ripple chain. Every
+  // node drives two others, so no carry net has a large fanout.
+  always_comb begin
+    generate_bit = add_a & add_b;
+    propagate_bit = add_a ^ add_b;
+    group_generate = generate_bit;
+    group_generate[0] = generate_bit[0] | (propagate_bit[0] & add_carry);
+    group_propagate = propagate_bit;
+    for (int level = 0; level < LEVELS; level++) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int position = 1 << level; position < WIDTH; position++) begin
+        next_generate[position] = group_generate[position]
+            | (group_propagate[position] & group_generate[position-(1<<level)]);
+        next_propagate[position] = group_propagate[position] & group_propagate[position-(1<<level)];
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
     end
-
-    // Add both ways. The sum with a carry is written with inverted words,
-    // because synthesis otherwise folds the two sums and the select back
-    // into one ripple adder.
-    assign sum_carry_clear = {1'b0, add_a[LOW+:BITS]} + {1'b0, add_b[LOW+:BITS]};
-    assign sum_carry_set = ~(~{1'b0, add_a[LOW+:BITS]} + ~{1'b0, add_b[LOW+:BITS]});
-
-    // Select by the carry in
-    assign add_sum[LOW+:BITS] = carry_in ? sum_carry_set[BITS-1:0] : sum_carry_clear[BITS-1:0];
-    assign carry_out = carry_in ? sum_carry_set[BITS] : sum_carry_clear[BITS];
   end
+
+  // Add the carry into each position
+  assign add_sum = propagate_bit ^ {group_generate[WIDTH-2:0], add_carry};
 
 endmodule
