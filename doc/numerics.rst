@@ -290,9 +290,11 @@ The operand of a merge is registered with the block value, so the adder's
 first cycle starts from registers and holds no phase select. It is the
 value that its phase register will hold in the merge cycle, or +0 when the
 tile starts from zero. The result of the merge before it is taken as it is
-written, and so are a phase 1 clear and a reload in that cycle, in the
-order the phase registers take them. The adder gives its result unpacked
-for this as well, so that no unpack follows the result select.
+written, and so is the phase 1 clear of a tile's first merge in that cycle.
+A reload is not taken this way, because the reload rules below keep it
+from ever meeting the phase that the operand is taken from. The adder gives
+its result unpacked for this as well, so that no unpack follows the result
+select.
 
 The operand's alignment against the block (which exponent is larger,
 whether the other lies 32 or more below, and both shift amounts) is

@@ -34,9 +34,8 @@ module dv_pe_acc
   logic          [BUFFERS-1:0][PHASES-1:0]       entry_select;
   logic                                          operand_from_result;
   logic          [       31:0]                   operand_held;
-  logic          [       31:0]                   held_phase;
-  logic                                          held_from_phase;
-  logic                                          held_from_reload;
+  logic                                          operand_from_phase;
+  dv_pe_fop_t                                    operand_unpacked;
   dv_pe_fop_t                                    operand_next;
   dv_pe_fop_t                                    merge_operand_s5;
   dv_pe_falign_t                                 align_next;
@@ -66,59 +65,43 @@ module dv_pe_acc
 
   // Register the operand of the next merge, unpacked, as the block enters
   // stage 5. It is the value that the selected phase register will hold in
-  // the merge cycle, or +0 without a select, so this cycle's writes to that
-  // phase are taken in the same order as the phase registers take them. The
-  // merge result bypasses its phase register.
+  // the merge cycle, or +0 without a select. The merge result bypasses its
+  // phase register, and so does the phase 1 clear of a tile's first merge.
+  // A reload never meets the select, because it is written before the
+  // first step of its tile and only into a buffer whose tile is done, so
+  // the late reload data from the array stays off this path.
   always_comb begin
     operand_from_result = 1'b0;
+    operand_from_phase = 1'b0;
     operand_held = FP32_POS_ZERO;
-    held_phase = FP32_POS_ZERO;
-    held_from_phase = 1'b0;
-    held_from_reload = 1'b0;
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        logic        result_write;
-        logic        phase_clear;
-        logic        phase_reload;
-        logic [31:0] held;
+        logic result_write;
+        logic phase_clear;
         result_write = result_valid && (merge_buffer_a1 == buffer[0])
             && (merge_phase_a1 == phase[0]);
         phase_clear = tree_acc_ctl_s5.valid && tree_acc_ctl_s5.tile_first
             && (tree_acc_ctl_s5.buffer == buffer[0]) && (phase == 1);
-        phase_reload = array_pe_reload_valid && (pe_acc_reload_buffer == buffer[0]);
-        if (phase_clear) begin
-          held = FP32_POS_ZERO;
-        end else if (phase_reload) begin
-          held = (phase == 0) ? array_pe_reload_data : FP32_POS_ZERO;
-        end else begin
-          held = acc_phase[buffer][phase];
-        end
         if (entry_select[buffer][phase]) begin
           operand_from_result = operand_from_result || result_write;
-          operand_held = operand_held | (result_write ? FP32_POS_ZERO : held);
-          held_phase = held_phase | acc_phase[buffer][phase];
-          if (!result_write && !phase_clear) begin
-            held_from_reload = phase_reload && (phase == 0);
-            held_from_phase  = !phase_reload;
-          end
+          operand_from_phase = operand_from_phase || (!result_write && !phase_clear);
+          operand_held = operand_held | acc_phase[buffer][phase];
         end
       end
     end
-    operand_next = operand_from_result ? result_op : fp32_unpack(operand_held);
+    operand_unpacked = fp32_unpack(operand_from_phase ? operand_held : FP32_POS_ZERO);
+    operand_next = operand_from_result ? result_op : operand_unpacked;
   end
 
   // Register the operand's alignment against the entering block with it, so
   // that the first merge cycle starts at the shifters. The adder aligns its
   // own result, because the bypassed exponent settles too late for a
-  // compare. Each held source is aligned on its own, so that a reload, which
-  // arrives late from the array, only drives the last select.
+  // compare.
   always_comb begin
     if (operand_from_result) begin
       align_next = result_align;
-    end else if (held_from_reload) begin
-      align_next = fadd_align(fp32_unpack(array_pe_reload_data).exp, tree_acc_exp_s4);
-    end else if (held_from_phase) begin
-      align_next = fadd_align(fp32_unpack(held_phase).exp, tree_acc_exp_s4);
+    end else if (operand_from_phase) begin
+      align_next = fadd_align(fp32_unpack(operand_held).exp, tree_acc_exp_s4);
     end else begin
       align_next = fadd_align(PE_BEXP_W'(1), tree_acc_exp_s4);
     end
