@@ -578,3 +578,18 @@ findings. The rows after them are faults found while the feature was built.
        the shifts.
      - ``make synth``, the ``smx_*`` and ``vq_softmax_*`` tests
      - Runs; ``make synth`` outside CI
+   * - 44
+     - The full-size synthesis missed 2.5 ns before repair by 9.7 ps in every
+       PE in the first merge cycle, from the operand's exponent through the
+       exponent compare, the alignment shifters and the adders into
+       ``u_fadd.magnitude_main_s1``. Its slack had moved between -93.7 and
+       +16.4 ps across runs.
+     - Medium
+     - The operand's alignment against the block is registered with the
+       operand, and the adder's second cycle aligns its own result for the
+       bypass. The merge adders are Kogge-Stone trees, and the operand
+       select no longer takes a same-cycle reload, which the reload rules
+       exclude.
+     - ``make synth``, ``make synth-dv_pe``, ``pe_training`` and
+       ``pe_inference`` with the checker's ``a_merge_align_early``
+     - Runs; ``make synth`` outside CI
