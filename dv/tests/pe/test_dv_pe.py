@@ -943,6 +943,34 @@ async def test_subnormal_round_up(dut):
     await check_tiles(bench, tiles)
 
 
+
+@cocotb.test()
+async def test_cancel_past_largest(dut):
+    """A block just past the largest FP32 value cancels the largest phase of the other sign,
+    and the next block of that phase merges with the result straight from the adder."""
+    bench = PeBench(dut, 14)
+    await bench.start()
+    rng = np.random.default_rng(14)
+    one, minus_one = 0x2, 0xA
+    tiles = []
+    for init, block_sign in ((0x7F7FFFFF, minus_one), (0xFF7FFFFF, one)):
+        tile = make_tile(rng, fm.FMT_E2M1, fm.FMT_E2M1, 4, init=init, label=f"E2M1 init {init:#x} against 2^128")
+        size = tile.block_size()
+        tile.a_codes[:] = 0
+        tile.b_codes[:] = 0
+        # Block 0 is 2^128 from scales of 2^64, so the phase cancels to 2^104
+        tile.a_codes[0] = one
+        tile.b_codes[0] = block_sign
+        tile.a_scales[0] = 191
+        tile.b_scales[0] = 191
+        # Block 2 adds 2^100 to that phase two cycles later
+        tile.a_codes[2 * size] = one
+        tile.b_codes[2 * size] = one
+        tile.a_scales[2] = 177
+        tile.b_scales[2] = 177
+        tiles.append(tile)
+    await check_tiles(bench, tiles, gap_chance=0.0)
+
 @cocotb.test()
 async def test_depthwise(dut):
     """Depthwise taps of every format in every column, scales in each product."""
