@@ -67,9 +67,9 @@ module dv_pe_acc
   // stage 5. It is the value that the selected phase register will hold in
   // the merge cycle, or +0 without a select. The merge result bypasses its
   // phase register, and so does the phase 1 clear of a tile's first merge.
-  // A reload never meets the select, because it is written before the
-  // first step of its tile and only into a buffer whose tile is done, so
-  // the late reload data from the array stays off this path.
+  // A reload never meets the select, because it is written no later than
+  // the first step of its tile and only into a buffer whose tile is done,
+  // so the late reload data from the array stays off this path.
   always_comb begin
     operand_from_result = 1'b0;
     operand_from_phase = 1'b0;
