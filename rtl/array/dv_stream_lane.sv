@@ -62,7 +62,8 @@ module dv_stream_lane
     logic [BLOCKS_W-1:0]    blocks;
     logic [TAIL_W-1:0]      tail;
     logic [2:0]             dead;
-    logic                   wide;
+    logic [3:0]             quads;
+    logic                   scaled;
     logic                   sparse;
     logic [BLOCKS_W-1:0]    tap_blocks;
     logic [SPM_WADDR_W-1:0] index_word;
@@ -185,7 +186,11 @@ module dv_stream_lane
     tile_new.blocks = walk_lane_tile.blocks;
     tile_new.tail = walk_lane_tile.tail;
     tile_new.dead = walk_lane_tile.dead;
-    tile_new.wide = walk_lane_tile.wide;
+    // Size the block and mark the scales when the tile is taken, to keep
+    // the format decode out of the unpacker's per-block path. A BF16
+    // depthwise step takes 8 channels, two BF16 groups.
+    tile_new.quads = walk_lane_tile.wide ? 4'd4 : block_quads(walk_lane_tile.fmt, INDICES && walk_lane_tile.sparse);
+    tile_new.scaled = (walk_lane_tile.fmt != FMT_BF16);
     tile_new.sparse = INDICES && walk_lane_tile.sparse;
     tile_new.tap_blocks = walk_lane_tile.tap_blocks;
     tile_new.index_word = tile_index_addr[SPM_ADDR_W-1:5];
@@ -449,7 +454,8 @@ module dv_stream_lane
       .tile_blocks      (unpack_tile.blocks),
       .tile_tail        (unpack_tile.tail),
       .tile_dead        (unpack_tile.dead),
-      .tile_wide        (unpack_tile.wide),
+      .tile_quads       (unpack_tile.quads),
+      .tile_scaled      (unpack_tile.scaled),
       .tile_start       (unpack_tile.start),
       .tile_scale_offset(unpack_tile.scale_addr[4:0]),
       .tile_sparse      (unpack_tile.sparse),

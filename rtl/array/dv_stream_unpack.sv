@@ -13,7 +13,8 @@ module dv_stream_unpack
     input  logic    [  BLOCKS_W-1:0] tile_blocks,
     input  logic    [    TAIL_W-1:0] tile_tail,
     input  logic    [           2:0] tile_dead,
-    input  logic                     tile_wide,
+    input  logic    [           3:0] tile_quads,
+    input  logic                     tile_scaled,
     input  logic    [           2:0] tile_start,
     input  logic    [           4:0] tile_scale_offset,
     input  logic                     tile_sparse,
@@ -83,9 +84,8 @@ module dv_stream_unpack
   logic [     ENTRY_W-1:0] fifo_in_data;
   logic [     ENTRY_W-1:0] fifo_out_data;
 
-  // A BF16 depthwise step takes 8 channels, two BF16 groups
-  assign size_quads   = tile_wide ? 4'd4 : block_quads(tile_fmt, tile_sparse);
-  assign has_scale    = tile_active && (tile_fmt != FMT_BF16);
+  assign size_quads   = tile_quads;
+  assign has_scale    = tile_active && tile_scaled;
   assign has_index    = tile_active && tile_sparse;
   assign blocks_left  = first_block_q ? tile_blocks : blocks_left_q;
   assign last_block   = (blocks_left == BLOCKS_W'(1));
