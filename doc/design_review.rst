@@ -593,6 +593,78 @@ feature was built.
        the shifts.
      - ``make synth``, the ``smx_*`` and ``vq_softmax_*`` tests
      - Runs; ``make synth`` outside CI
+
+2:4 structured weight sparsity
+------------------------------
+
+The sparsity plan was reviewed before design work by a reviewer who had
+only the requirements and the plan. The reviewer checked its bounds by hand
+and with a small queue model of the ports, their two-entry queues and the
+three-class arbiter. The rows P1 to P4 are that review's findings, and the
+rows after them are faults found while the feature was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 16 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - P1
+     - Sparse E4M3 GEMM with K = 512: operand requests hold a bank in about
+       70% of cycles, a single in-order drain port finds its bank free in
+       about 30%, the next tile waits for a free accumulator buffer, and the
+       array settles near 0.57 of its peak (0.85 at K = 1,024). The reload
+       port has the same limit with ``acc=load``.
+     - High
+     - The drain and the reload each have a second port and send a tile's
+       pending rows to either port, below the operand class.
+     - ``array_sparse_streams`` (``sparse_rate``), ``array_rate``,
+       ``array_out_mem_rate_*``, ``top_perf_sparse``
+     - Runs
+   * - P2
+     - Sparse E4M3 GEMM with K = 1,024 and A at its 1 KiB pitch: with the
+       bank map ``w[4:0] XOR w[9:5]`` the 16 lockstep A lanes use the 16
+       banks of one half, which also take 2 B words a step, capping the
+       array at 16/18 of its peak and the sparse target-4 job at about
+       19,800 cycles against 19,275.
+     - High
+     - The bank map is ``w[4:0] XOR w[9:5] XOR (w[5] << 4)``, still a
+       permutation within every 1 KiB, which places 8 A lanes in each half
+       at a 1 KiB pitch.
+     - ``array_sparse_streams`` (``sparse_rate``), ``top_perf_sparse``,
+       every dense rate test, the scratchpad tests and proofs
+     - Runs; ``top_perf_sparse`` misses its limit (see the known issues)
+   * - P3
+     - Sparse 3x3 CONV with MXFP6 weights and C = 128: a compressed tap is
+       48 bytes, which the 32-byte tap rule refuses. Padded taps break the
+       block layout, and at C = 32 in MXFP8 a padded tap needs 1.16 words a
+       cycle from the B port, capping the rate at 86%.
+     - Low
+     - Compressed taps follow each other with no padding, so a sparse
+       weight row is laid out as a sparse GEMM B row. Only rows start on
+       32-byte boundaries.
+     - ``sparse_conv`` against the model and onnxruntime on the
+       decompressed weights, ``array_sparse_streams``
+       (``sparse_conv_streams``, ``sparse_conv_speedup``), ``model_sparse``
+     - Runs
+   * - P4
+     - A row holds NaN (or an E5M2 Inf) at a position that its group's
+       indices leave out: the dense descriptor on the decompressed B and
+       float64 give NaN, while a plain selection drops the element and
+       returns a finite value, outside the bound of target 1.
+     - Medium
+     - A NaN-or-Inf flag per A position is formed once per row at the left
+       edge and carried on the row bus, and each PE ORs the flags of its
+       unselected positions into the block's NaN. Sparse then equals dense
+       on the decompressed B on any data.
+     - ``sparse_dense_equal`` (sparse and dense on the RTL),
+       ``pe_training`` and ``pe_inference`` sparse special-value cases,
+       ``model_sparse``
+     - Runs
    * - 44
      - The full-size synthesis missed 2.5 ns before repair by 9.7 ps in every
        PE in the first merge cycle, from the operand's exponent through the
