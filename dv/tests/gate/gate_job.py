@@ -55,6 +55,8 @@ from test_top_ext import (
     sr_job,
 )
 from test_top_training import TransposeCase, conv_to_memory
+from tests.softmax.smx_jobs import Host
+from tests.sparse import sparse_cases as sparse_jobs
 
 RING_BASE = 0x0001_0000
 RING_ENTRIES = 64
@@ -834,6 +836,83 @@ def gemm_store_error(bench, model, rng, number, failing_row=4):
     ]
 
 
+class SparsePlace:
+    """The scenario that the sparse job builders take: the host, the generator, the memory window and the jobs they add."""
+
+    def __init__(self, bench, model, rng, number):
+        self.host = Host(model, lambda addr, data: bench.load(model, addr, data), None, bench.spm_bytes, bench.training)
+        self.rng = rng
+        self.jobs = number
+        self.added = []
+
+    def add(self, label, body, checks=(), **outcome):
+        self.added.append((label, body, list(checks)))
+
+
+def sparse_checks(checks, runs):
+    """A case check from float64 checks of the sparse tests, which read memory and return failure texts."""
+
+    def check(dump):
+        failures = [text for each in checks for text in each(dump.mem.read)]
+        if failures:
+            raise TestFailure("; ".join(failures[:4]))
+        return f"{sum(run.checked for run in runs)} outputs within the bound"
+
+    return check
+
+
+def sparse_gemm_case(bench, model, rng, number, fmt_a=fm.FMT_E4M3, fmt_b=fm.FMT_E2M3, m=6, n=3, k=301, split=256):
+    """A sparse GEMM over two stripes and two column tiles, split in K: the first part stored, the rest with acc=load.
+
+    The split must be a multiple of 256, so that the second part's index
+    address stays 32-byte aligned, as its A and B addresses then are for every format.
+    """
+    builder = sparse_jobs.SparseBuilder(SparsePlace(bench, model, rng, number))
+    a = sparse_jobs.make_matrix(rng, fmt_a, m, k)
+    b = sparse_jobs.make_matrix(rng, fmt_b, n, k, pruned=True)
+    a_fields = builder.place_matrix(a, 1)
+    b_fields = builder.place_sparse(sparse_jobs.compress_rows(rng, b), 1)
+    out, pitch = builder.result_range(m, n)
+
+    # Run the first part, store it, then add the rest onto it
+    blocks = split // fm.MX_BLOCK
+    first = sparse_jobs.gemm_descriptor(fmt_a, fmt_b, m, n, split, a_fields, b_fields, out, pitch, sem=sparse_jobs.SEM_PART, panel=2)
+    store, part_addr = builder.mid_store(out, 4 * n, m, pitch, sparse_jobs.SEM_PART_STORED)
+    a_addr, a_pitch, a_scale, a_scale_pitch = a_fields
+    second_a = (a_addr + blocks * block_bytes(fmt_a), a_pitch, a_scale + blocks, a_scale_pitch)
+    second_b = dict(b_fields, b_addr=b_fields["b_addr"] + blocks * sparse_jobs.compressed_block(fmt_b),
+                    b_scale_addr=b_fields["b_scale_addr"] + blocks, idx_addr=b_fields["idx_addr"] + 4 * blocks)
+    second = sparse_jobs.gemm_descriptor(fmt_a, fmt_b, m, n, k - split, second_a, second_b, out, pitch, acc=enc.ACC_LOAD)
+    builder.work += [first, wait(enc.QUEUE_DMA, sparse_jobs.SEM_PART, 1), store, wait(enc.QUEUE_ARRAY, sparse_jobs.SEM_PART_STORED, 1),
+                     second]
+    builder.done += 1
+    final = builder.store(out, 4 * n, m, pitch)
+
+    # Hold both parts to float64, the second from the stored first part
+    a_values, b_values = a.values(), b.values()
+    part = sparse_jobs.GemmRun("first part", fmt_a, fmt_b, a_values[:, :split], b_values[:, :split], part_addr, pitch)
+    rest = sparse_jobs.GemmRun("acc=load part", fmt_a, fmt_b, a_values[:, split:], b_values[:, split:], final, pitch,
+                               init=lambda read: part.read(read).astype(np.float64))
+    label = (f"sparse GEMM {fm.FORMAT_NAMES[fmt_a]} x 2:4 {fm.FORMAT_NAMES[fmt_b]} M={m} N={n} K={k}, K={split} stored, "
+             f"then K={k - split} with acc=load")
+    return Case("sparse_gemm", label, builder.body(), check=sparse_checks([part.check, rest.check], [part, rest]))
+
+
+def sparse_conv_case(bench, model, rng, number):
+    """A CONV with compressed MXFP8 weights and the dense CONV on the same weights, in one job."""
+    place = SparsePlace(bench, model, rng, number)
+    conv = sparse_jobs.ConvCase("C=40 3x3 stride 2 pad 1", fm.FMT_E5M2, fm.FMT_E4M3, 40, 3, (5, 5), 3, 2, 1)
+    runs = sparse_jobs.add_conv_job(place, conv)
+    _, body, checks = place.added[0]
+    label = (f"sparse CONV {fm.FORMAT_NAMES[conv.fmt_a]} x 2:4 {fm.FORMAT_NAMES[conv.fmt_b]} C={conv.c_in} c_out={conv.c_out} "
+             f"5x5 3x3 stride 2 pad 1, and the dense CONV on the same weights")
+    return Case("sparse_conv", label, body, check=sparse_checks(checks, runs))
+
+
+def sparse_set(bench, model, rng, base=0):
+    return [sparse_gemm_case(bench, model, rng, base + 1), sparse_conv_case(bench, model, rng, base + 2)]
+
+
 def compute_set(bench, model, rng):
     cases = [
         gemm_case(bench, model, rng, 1, "gemm_mxint8", fm.FMT_MXINT8, fm.FMT_MXINT8, 5, 3, 64),
@@ -859,10 +938,10 @@ def flow_set(bench, model, rng, base=0):
 
 
 def all_set(bench, model, rng):
-    return compute_set(bench, model, rng) + flow_set(bench, model, rng, base=10)
+    return compute_set(bench, model, rng) + flow_set(bench, model, rng, base=10) + sparse_set(bench, model, rng, base=20)
 
 
-JOB_SETS = {"compute": compute_set, "flow": flow_set, "all": all_set}
+JOB_SETS = {"compute": compute_set, "flow": flow_set, "sparse": sparse_set, "all": all_set}
 SET_MAX_CYCLES = 400_000
 EXTRA_REGS = ("CONTROL", "TAIL")
 
@@ -877,7 +956,7 @@ class JobSet:
         self.model = Npu(training=bool(training), spm_bytes=self.bench.spm_bytes, strict=True, rows=rows, cols=cols)
         rng = np.random.default_rng(seed)
         self.cases = JOB_SETS[name](self.bench, self.model, rng)
-        self.ring = enc.Ring(RING_BASE, 256)
+        self.ring = enc.Ring(RING_BASE, 512)
         for number, case in enumerate(self.cases):
             case.job_id = 10 + number
             case.record = record_addr(case.job_id)
