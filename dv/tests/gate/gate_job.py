@@ -451,6 +451,7 @@ class Case:
     fault: int = None
     job_id: int = 0
     record: int = 0
+    steps: int = None
 
 
 def mx_pair(rng, fmt_a, fmt_b, m, n, k):
@@ -836,6 +837,26 @@ def gemm_store_error(bench, model, rng, number, failing_row=4):
     ]
 
 
+# K-steps per block of a format pair: (dense, sparse), from the sparsity specification's rate table
+BLOCK_STEPS = {"MXINT8": (8, 4), "E2M1": (1, 1), "float": (2, 1)}
+
+
+def block_steps(fmt_a, fmt_b, sparse):
+    if fmt_a not in fm.MX_FORMATS or fmt_b not in fm.MX_FORMATS:
+        raise ValueError("K-steps per block are counted here for the MX formats only")
+    if fmt_a == fm.FMT_MXINT8:
+        kind = "MXINT8"
+    elif fmt_a == fmt_b == fm.FMT_E2M1:
+        kind = "E2M1"
+    else:
+        kind = "float"
+    return BLOCK_STEPS[kind][int(sparse)]
+
+
+def ceil_div(value, divisor):
+    return -(-value // divisor)
+
+
 class SparsePlace:
     """The scenario that the sparse job builders take: the host, the generator, the memory window and the jobs they add."""
 
@@ -895,7 +916,9 @@ def sparse_gemm_case(bench, model, rng, number, fmt_a=fm.FMT_E4M3, fmt_b=fm.FMT_
                                init=lambda read: part.read(read).astype(np.float64))
     label = (f"sparse GEMM {fm.FORMAT_NAMES[fmt_a]} x 2:4 {fm.FORMAT_NAMES[fmt_b]} M={m} N={n} K={k}, K={split} stored, "
              f"then K={k - split} with acc=load")
-    return Case("sparse_gemm", label, builder.body(), check=sparse_checks([part.check, rest.check], [part, rest]))
+    tiles = ceil_div(m, bench.rows) * ceil_div(n, bench.cols)
+    steps = tiles * (ceil_div(split, fm.MX_BLOCK) + ceil_div(k - split, fm.MX_BLOCK)) * block_steps(fmt_a, fmt_b, True)
+    return Case("sparse_gemm", label, builder.body(), check=sparse_checks([part.check, rest.check], [part, rest]), steps=steps)
 
 
 def sparse_conv_case(bench, model, rng, number):
@@ -906,7 +929,10 @@ def sparse_conv_case(bench, model, rng, number):
     _, body, checks = place.added[0]
     label = (f"sparse CONV {fm.FORMAT_NAMES[conv.fmt_a]} x 2:4 {fm.FORMAT_NAMES[conv.fmt_b]} C={conv.c_in} c_out={conv.c_out} "
              f"5x5 3x3 stride 2 pad 1, and the dense CONV on the same weights")
-    return Case("sparse_conv", label, body, check=sparse_checks(checks, runs))
+    tiles = ceil_div(conv.out_size[0] * conv.out_size[1], bench.rows) * ceil_div(conv.c_out, bench.cols)
+    blocks = conv.kernel * conv.kernel * ceil_div(conv.c_in, fm.MX_BLOCK)
+    steps = tiles * blocks * (block_steps(conv.fmt_a, conv.fmt_b, True) + block_steps(conv.fmt_a, conv.fmt_b, False))
+    return Case("sparse_conv", label, body, check=sparse_checks(checks, runs), steps=steps)
 
 
 def sparse_set(bench, model, rng, base=0):
@@ -944,6 +970,7 @@ def all_set(bench, model, rng):
 JOB_SETS = {"compute": compute_set, "flow": flow_set, "sparse": sparse_set, "all": all_set}
 SET_MAX_CYCLES = 400_000
 EXTRA_REGS = ("CONTROL", "TAIL")
+STEP_REGS = ("ARRAY_STEPS_LO", "ARRAY_STEPS_HI")
 
 
 class JobSet:
@@ -984,7 +1011,7 @@ def prepare_set(job, out):
     with open(out / "regs.txt", "w") as handle:
         for offset, value in job.program():
             handle.write(f"W {offset:03x} {value:08x}\n")
-        for name in DUMPED_REGS + EXTRA_REGS:
+        for name in DUMPED_REGS + EXTRA_REGS + STEP_REGS:
             handle.write(f"R {REGS[name]:03x}\n")
         handle.write(f"E {job.model.head:x} {SET_MAX_CYCLES:x}\n")
     log.info("set %s: %d jobs, %d descriptors, %d memory lines, %d error regions", job.name, len(job.cases), job.descriptors,
@@ -1033,7 +1060,7 @@ def check_set(job, out, known):
     fail = lambda key, text: failures.setdefault(key, []).append(text)
     if dump.violations:
         fail("axi", "AXI rule broken: " + "; ".join(dump.violations[:8]))
-    missing = [name for name in DUMPED_REGS + EXTRA_REGS if name not in dump.registers]
+    missing = [name for name in DUMPED_REGS + EXTRA_REGS + STEP_REGS if name not in dump.registers]
     if missing:
         raise TestFailure(f"registers missing from the dump: {', '.join(missing)}")
 
@@ -1084,6 +1111,17 @@ def check_set(job, out, known):
     for name in EXTRA_REGS:
         if dump.registers[name] != expected[name]:
             fail("registers", f"{name} 0x{dump.registers[name]:x} expected 0x{expected[name]:x}")
+
+    # Compare ARRAY_STEPS where every job gives its count, which an aborted array job does not
+    steps = dump.registers["ARRAY_STEPS_LO"] | dump.registers["ARRAY_STEPS_HI"] << 32
+    uncounted = [case.name for case in job.cases if case.steps is None]
+    if uncounted:
+        log.info("ARRAY_STEPS %d not compared: no K-step count for %s", steps, ", ".join(uncounted))
+    elif steps != sum(case.steps for case in job.cases):
+        fail("registers", f"ARRAY_STEPS {steps} expected {sum(case.steps for case in job.cases)} "
+             f"({', '.join(f'{case.name} {case.steps}' for case in job.cases)})")
+    else:
+        log.info("ARRAY_STEPS %d as the tiles and K-steps of the jobs give", steps)
 
     # Report each job, then the verdict
     for case, result in zip(job.cases, job.results):

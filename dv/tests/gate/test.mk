@@ -4,7 +4,7 @@
 # reduced top under its own memory timing and seed, and compares the result
 # with the model. Every run takes all the jobs in one ring; its seed sets the
 # data and the memory's random latencies, stalls and return order.
-GATE_RUNS := a b c
+GATE_RUNS := a b c d
 
 # Reads 30 to 70 cycles, ready bursts in any order, writes 10 to 40 cycles
 GATE_SET_a := all
@@ -23,3 +23,9 @@ GATE_SET_c := all
 GATE_SEED_c := 203
 GATE_MEMORY_c := +read_latency=2 +read_jitter=6 +write_latency=0 +write_jitter=4 +r_stall=60 \
   +other_stall=5 +b_stall=70 +in_order=0 +b_in_order=1 +queue_depth=16
+
+# The two sparse jobs alone, whose ARRAY_STEPS no aborted array job
+# disturbs, under the timing of run b
+GATE_SET_d := sparse
+GATE_SEED_d := 204
+GATE_MEMORY_d := $(GATE_MEMORY_b)
