@@ -7,6 +7,6 @@ public_flat_rw -module "dv_smx_recip" -var "enable"
 public_flat_rw -module "dv_smx_recip" -var "recip_valid_r0"
 public_flat_rw -module "dv_smx_recip" -var "recip_d_r0"
 public_flat_rw -module "dv_smx_recip" -var "recip_tag_r0"
-public_flat_rw -module "dv_smx_recip" -var "recip_valid_r7"
-public_flat_rw -module "dv_smx_recip" -var "recip_value_r7"
-public_flat_rw -module "dv_smx_recip" -var "recip_tag_r7"
+public_flat_rw -module "dv_smx_recip" -var "recip_valid_r8"
+public_flat_rw -module "dv_smx_recip" -var "recip_value_r8"
+public_flat_rw -module "dv_smx_recip" -var "recip_tag_r8"

@@ -352,9 +352,9 @@ module dv_smx
       .row_old_d_e0(end_d_old),
       .row_init_e0(desc_q.init),
       .row_tag_e0(part_entry),
-      .stats_valid_e19(row_out_valid),
-      .stats_row_e19(row_out),
-      .stats_tag_e19(row_out_entry)
+      .stats_valid_e20(row_out_valid),
+      .stats_row_e20(row_out),
+      .stats_tag_e20(row_out_entry)
   );
 
   assign row_take = row_out_valid && live && advance;

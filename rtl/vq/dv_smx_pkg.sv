@@ -32,7 +32,7 @@ package dv_smx_pkg;
   localparam int unsigned FADD_LAT = 3;
   localparam int unsigned MERGE_LAT = FADD_LAT + 1;
   localparam int unsigned PARTIALS_LAT = MERGE_LAT + 1;
-  localparam int unsigned RECIP_LAT = 7;
+  localparam int unsigned RECIP_LAT = 8;
   localparam int unsigned ROWEND_LAT = 3 * MERGE_LAT + RECIP_LAT;
 
   // Bounds of a maximum taken from an old FP32 statistic, +-2^23

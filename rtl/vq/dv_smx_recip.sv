@@ -11,9 +11,9 @@ module dv_smx_recip
     input  logic             recip_valid_r0,
     input  logic [     31:0] recip_d_r0,
     input  logic [TAG_W-1:0] recip_tag_r0,
-    output logic             recip_valid_r7,
-    output logic [     31:0] recip_value_r7,
-    output logic [TAG_W-1:0] recip_tag_r7
+    output logic             recip_valid_r8,
+    output logic [     31:0] recip_value_r8,
+    output logic [TAG_W-1:0] recip_tag_r8
 );
 
   localparam int unsigned STAGES = RECIP_LAT;
@@ -21,6 +21,10 @@ module dv_smx_recip
   localparam int unsigned E1_W = 18;
   localparam int unsigned X1_W = 18;
   localparam int unsigned E2_W = 16;
+  localparam int unsigned F1_W = 25;
+  localparam int unsigned P1_W = SEED_W + F1_W;
+  localparam int unsigned P2_W = X1_W + E2_W;
+  localparam int unsigned S2_W = 46;
   localparam int unsigned G_W = 25;
   localparam int unsigned REM_W = 26;
   localparam logic [7:0] EXP_HUGE = 8'd253;
@@ -41,34 +45,35 @@ module dv_smx_recip
     logic [23:0]      sig;
   } dv_recip_op_t;
 
-  logic         [     STAGES-1:0] valid_q;
-  dv_recip_op_t [     STAGES-2:0] op_q;
+  logic         [STAGES-1:0] valid_q;
+  dv_recip_op_t [STAGES-2:0] op_q;
 
-  dv_recip_op_t                   op_r0;
-  logic         [     SEED_W-1:0] seed;
-  logic         [           24:0] product1;
+  dv_recip_op_t              op_r0;
+  logic         [SEED_W-1:0] seed;
+  logic         [      24:0] product1;
 
-  logic         [     SEED_W-1:0] x0_r1;
-  logic signed  [       E1_W-1:0] e1_r1;
-  logic signed  [SEED_W+E1_W-1:0] correction1;
+  logic         [SEED_W-1:0] x0_r1;
+  logic         [  F1_W-1:0] factor1_r1;
 
-  logic         [       X1_W-1:0] x1_r2;
-  logic         [       E2_W-1:0] product2;
+  logic         [  X1_W-1:0] x1_r2;
+  logic         [  E2_W-1:0] product2;
 
-  logic         [       X1_W-1:0] x1_r3;
-  logic signed  [       E2_W-1:0] e2_r3;
-  logic signed  [  X1_W+E2_W-1:0] correction2;
-  logic         [        G_W-1:0] g;
+  logic         [  X1_W-1:0] x1_r3;
+  logic         [  E2_W-1:0] e2_bias_r3;
 
-  logic         [        G_W-1:0] g_r4;
-  logic         [        G_W-1:0] g_r5;
-  logic         [      REM_W-1:0] low_r5;
-  logic         [      REM_W-1:0] remainder;
+  logic         [  X1_W-1:0] x1_r4;
+  logic         [  P2_W-1:0] correction2_r4;
+  logic         [   G_W-1:0] g;
 
-  logic         [        G_W-1:0] g_r6;
-  logic                           step_r6;
-  logic         [           30:0] packed_sum;
-  logic         [           31:0] result;
+  logic         [   G_W-1:0] g_r5;
+  logic         [   G_W-1:0] g_r6;
+  logic         [ REM_W-1:0] low_r6;
+  logic         [ REM_W-1:0] remainder;
+
+  logic         [   G_W-1:0] g_r7;
+  logic                      step_r7;
+  logic         [      30:0] packed_sum;
+  logic         [      31:0] result;
 
   // Classify the normalizer
   always_comb begin
@@ -103,81 +108,89 @@ module dv_smx_recip
     end
   end
 
+  // Keep 1 + e1 as 2^24 + e1, which needs no adder for an 18-bit e1
   always_ff @(posedge clk) begin
     if (enable) begin
-      op_q  <= {op_q[STAGES-3:0], op_r0};
-      x0_r1 <= seed;
-      e1_r1 <= E1_W'(~product1);
+      op_q       <= {op_q[STAGES-3:0], op_r0};
+      x0_r1      <= seed;
+      factor1_r1 <= {product1[E1_W-1], {(F1_W - 1 - E1_W) {!product1[E1_W-1]}}, E1_W'(~product1)};
     end
   end
 
-  // First step, x1 = x0 + x0 * e1
-  assign correction1 = signed'({1'b0, x0_r1}) * e1_r1;
-
+  // First step, x1 = x0 * (1 + e1) as one unsigned product, because a signed multiply followed
+  // by an add missed the clock in the full-size synthesis
   always_ff @(posedge clk) begin
     if (enable) begin
-      x1_r2 <= X1_W'({x0_r1, 8'd0} + X1_W'(correction1 >>> 16));
+      x1_r2 <= X1_W'((P1_W'(x0_r1) * P1_W'(factor1_r1)) >> 16);
     end
   end
 
-  // e2 = 1 - m * x1
+  // e2 = 1 - m * x1, kept as e2 + 2^15 so that the next product is unsigned
   assign product2 = E2_W'((42'(op_q[1].sig) * 42'(x1_r2)) >> 13);
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      x1_r3 <= x1_r2;
-      e2_r3 <= ~product2;
+      x1_r3      <= x1_r2;
+      e2_bias_r3 <= {product2[E2_W-1], ~product2[E2_W-2:0]};
     end
   end
 
-  // Second step, x2 = x1 + x1 * e2, then g estimates floor(2^48 / M) or one less
-  assign correction2 = signed'({1'b0, x1_r3}) * e2_r3;
-  assign g = G_W'(({x1_r3, 9'd0} + 27'(correction2 >>> 19)) >> 2);
+  // Second step, x2 = x1 + x1 * e2, with the product registered ahead of the sum
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      x1_r4          <= x1_r3;
+      correction2_r4 <= P2_W'(x1_r3) * P2_W'(e2_bias_r3);
+    end
+  end
+
+  // Sum the second step as x1 * 2^28 + x1 * (e2 + 2^15) - x1 * 2^15, then g estimates
+  // floor(2^48 / M) or one less
+  assign g = G_W'(({x1_r4, 28'd0} + S2_W'(correction2_r4) - S2_W'({x1_r4, 15'd0})) >> 21);
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      g_r4 <= g;
+      g_r5 <= g;
     end
   end
 
   // Remainder 2^48 - M * g, in [0, 2M), from the low bits of the product
   always_ff @(posedge clk) begin
     if (enable) begin
-      g_r5   <= g_r4;
-      low_r5 <= REM_W'(op_q[3].sig * g_r4);
+      g_r6   <= g_r5;
+      low_r6 <= REM_W'(op_q[4].sig * g_r5);
     end
   end
 
-  assign remainder = -low_r5;
+  assign remainder = -low_r6;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      g_r6    <= g_r5;
-      step_r6 <= (remainder >= REM_W'(op_q[4].sig));
+      g_r7    <= g_r6;
+      step_r7 <= (remainder >= REM_W'(op_q[5].sig));
     end
   end
 
   // Round floor(2^48 / M) to RNE(2^47 / M), which is never a tie, and pack it under the
   // exponent 253 - E. A significand of 2^24 (M = 2^23) carries into the exponent.
-  assign packed_sum = 31'(({1'b0, 8'(8'd252 - op_q[5].exp), 24'd0} + 33'(g_r6) + 33'(step_r6) +
+  assign packed_sum = 31'(({1'b0, 8'(8'd252 - op_q[6].exp), 24'd0} + 33'(g_r7) + 33'(step_r7) +
                        33'd1) >> 1);
 
   always_comb begin
-    unique case (op_q[5].kind)
+    unique case (op_q[6].kind)
       KIND_NAN:    result = SMX_QNAN;
       KIND_ZERO:   result = 32'd0;
-      KIND_SIGNED: result = {op_q[5].sign, 31'd0};
-      default:     result = {op_q[5].sign, packed_sum};
+      KIND_SIGNED: result = {op_q[6].sign, 31'd0};
+      default:     result = {op_q[6].sign, packed_sum};
     endcase
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      recip_value_r7 <= result;
-      recip_tag_r7   <= op_q[5].tag;
+      recip_value_r8 <= result;
+      recip_tag_r8   <= op_q[6].tag;
     end
   end
 
-  assign recip_valid_r7 = valid_q[STAGES-1];
+  assign recip_valid_r8 = valid_q[STAGES-1];
 
 endmodule

@@ -14,9 +14,9 @@ module dv_smx_rowend
     input  logic         [        31:0] row_old_d_e0,
     input  logic                        row_init_e0,
     input  logic         [   TAG_W-1:0] row_tag_e0,
-    output logic                        stats_valid_e19,
-    output dv_smx_row_t                 stats_row_e19,
-    output logic         [   TAG_W-1:0] stats_tag_e19
+    output logic                        stats_valid_e20,
+    output dv_smx_row_t                 stats_row_e20,
+    output logic         [   TAG_W-1:0] stats_tag_e20
 );
 
   localparam int unsigned OLD_DEPTH = 2 * MERGE_LAT - 1;
@@ -107,7 +107,7 @@ module dv_smx_rowend
   logic              [          31:0] alpha;
   logic              [          31:0] m_fp;
   dv_smx_side_t      [SIDE_DEPTH-1:0] side_q;
-  logic              [          31:0] recip_e19;
+  logic              [          31:0] recip_e20;
 
   // Unpack the old maximum
   assign old_sig   = {1'b1, row_old_m_e0[22:0]};
@@ -245,9 +245,9 @@ module dv_smx_rowend
       .recip_valid_r0(new_valid_e12),
       .recip_d_r0    (new_e12.d),
       .recip_tag_r0  (stats_tag_e12.tag),
-      .recip_valid_r7(stats_valid_e19),
-      .recip_value_r7(recip_e19),
-      .recip_tag_r7  (stats_tag_e19)
+      .recip_valid_r8(stats_valid_e20),
+      .recip_value_r8(recip_e20),
+      .recip_tag_r8  (stats_tag_e20)
   );
 
   // Rescale exponent and magnitude of the new maximum
@@ -307,12 +307,12 @@ module dv_smx_rowend
     end
   end
 
-  assign stats_row_e19 = '{
+  assign stats_row_e20 = '{
           m: side_q[SIDE_DEPTH-1].m,
           m_fp: side_q[SIDE_DEPTH-1].m_fp,
           d: side_q[SIDE_DEPTH-1].d,
           alpha: side_q[SIDE_DEPTH-1].alpha,
-          recip: recip_e19,
+          recip: recip_e20,
           invalid: (side_q[SIDE_DEPTH-1].d[30:23] == 8'hFF) && (side_q[SIDE_DEPTH-1].d[22:0] != '0)
       };
 

@@ -22,14 +22,14 @@ bind dv_smx_recip dv_smx_recip_checker u_dv_smx_recip_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .enable     (enable),
-    .recip_valid(recip_valid_r7),
-    .recip_value(recip_value_r7)
+    .recip_valid(recip_valid_r8),
+    .recip_value(recip_value_r8)
 );
 
 bind dv_smx_rowend dv_smx_rowend_checker u_dv_smx_rowend_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .enable     (enable),
-    .stats_valid(stats_valid_e19),
-    .stats      (stats_row_e19)
+    .stats_valid(stats_valid_e20),
+    .stats      (stats_row_e20)
 );

@@ -36,9 +36,9 @@ module dv_smx_recip_sweep_tb;
       .recip_valid_r0(in_valid),
       .recip_d_r0    (in_d),
       .recip_tag_r0  (in_d),
-      .recip_valid_r7(out_valid),
-      .recip_value_r7(out_value),
-      .recip_tag_r7  (out_d)
+      .recip_valid_r8(out_valid),
+      .recip_value_r8(out_value),
+      .recip_tag_r8  (out_d)
   );
 
   always #(HALF_PERIOD) clk = !clk;

@@ -8,7 +8,7 @@ import numpy as np
 import smx_rows_ref as ref
 from smx_rows_bench import PipeBench, f32
 
-RECIP_LAT = 7
+RECIP_LAT = 8
 SEED_INDEX_BITS = 7
 
 
@@ -55,7 +55,7 @@ def segment_edges():
 
 
 async def run_cases(dut, cases, stall, gap):
-    bench = PipeBench(dut, RECIP_LAT, dut.recip_valid_r0, dut.recip_valid_r7, stall, gap)
+    bench = PipeBench(dut, RECIP_LAT, dut.recip_valid_r0, dut.recip_valid_r8, stall, gap)
     await bench.start()
     rng = random.Random(random.getrandbits(32))
     items = [(d, rng.getrandbits(8)) for d in cases]
@@ -69,7 +69,7 @@ async def run_cases(dut, cases, stall, gap):
         dut.recip_tag_r0.value = rng.getrandbits(8)
 
     def sample():
-        return int(dut.recip_value_r7.value), int(dut.recip_tag_r7.value)
+        return int(dut.recip_value_r8.value), int(dut.recip_tag_r8.value)
 
     failures = []
 

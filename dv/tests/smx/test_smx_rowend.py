@@ -16,7 +16,7 @@ from smx_rows_bench import (
     show_pair,
 )
 
-ROWEND_LAT = 19
+ROWEND_LAT = 20
 FIELDS = ("m", "m_fp", "d", "alpha", "recip", "invalid")
 
 
@@ -124,7 +124,7 @@ def directed_rows():
 
 
 async def run_rows(dut, rows, stall, gap):
-    bench = PipeBench(dut, ROWEND_LAT, dut.row_valid_e0, dut.stats_valid_e19, stall, gap)
+    bench = PipeBench(dut, ROWEND_LAT, dut.row_valid_e0, dut.stats_valid_e20, stall, gap)
     await bench.start()
     rng = bench.rng
     items = [(row, rng.getrandbits(8)) for row in rows]
@@ -148,7 +148,7 @@ async def run_rows(dut, rows, stall, gap):
         dut.row_tag_e0.value = rng.getrandbits(8)
 
     def sample():
-        return decode_row(int(dut.stats_row_e19.value)), int(dut.stats_tag_e19.value)
+        return decode_row(int(dut.stats_row_e20.value)), int(dut.stats_tag_e20.value)
 
     failures = []
 
