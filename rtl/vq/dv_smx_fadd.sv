@@ -102,6 +102,14 @@ module dv_smx_fadd
   logic           [  FRAME_W:0] magnitude;
   logic                         sign;
   logic           [SHIFT_W-1:0] zeros;
+  logic                         zero;
+  logic                         below;
+  logic           [SHIFT_W-1:0] total_zeros;
+  logic           [SHIFT_W-1:0] forward_zeros;
+  logic           [SHIFT_W-1:0] backward_zeros;
+  logic                         total_below;
+  logic                         forward_below;
+  logic                         backward_below;
 
   logic                         valid_f2;
   logic           [  TAG_W-1:0] tag_f2;
@@ -172,20 +180,36 @@ module dv_smx_fadd
   assign forward  = {1'b0, a_frame_f1} - {1'b0, b_frame_f1};
   assign backward = {1'b0, b_frame_f1} - {1'b0, a_frame_f1};
 
+  // Count the leading zeros of every candidate beside the adders, so that the select on the
+  // borrow follows the counts instead of feeding them
+  assign total_zeros    = lead_zeros(total[FRAME_W-1:0]);
+  assign forward_zeros  = lead_zeros(forward[FRAME_W-1:0]);
+  assign backward_zeros = lead_zeros(backward[FRAME_W-1:0]);
+  assign total_below    = ((total[FRAME_W-1:0] & reach_f1) == '0);
+  assign forward_below  = ((forward[FRAME_W-1:0] & reach_f1) == '0);
+  assign backward_below = ((backward[FRAME_W-1:0] & reach_f1) == '0);
+
   always_comb begin
     if (!sub_f1) begin
       magnitude = total;
       sign      = a_sign_f1;
+      zeros     = total_zeros;
+      below     = total_below;
+      zero      = (total == '0);
     end else if (forward[FRAME_W]) begin
       magnitude = backward;
       sign      = b_sign_f1;
+      zeros     = backward_zeros;
+      below     = backward_below;
+      zero      = 1'b0;
     end else begin
       magnitude = forward;
       sign      = a_sign_f1;
+      zeros     = forward_zeros;
+      below     = forward_below;
+      zero      = (forward == '0);
     end
   end
-
-  assign zeros = lead_zeros(magnitude[FRAME_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,10 +226,10 @@ module dv_smx_fadd
       tag_f2       <= tag_f1;
       class_f2     <= class_f1;
       inf_sign_f2  <= inf_sign_f1;
-      sign_f2      <= (magnitude == '0) ? (a_sign_f1 && !sub_f1) : sign;
-      zero_f2      <= (magnitude == '0);
+      sign_f2      <= zero ? (a_sign_f1 && !sub_f1) : sign;
+      zero_f2      <= zero;
       exp_f2       <= exp_f1;
-      left_f2      <= ((magnitude[FRAME_W-1:0] & reach_f1) == '0) ? SHIFT_W'(exp_f1 - 8'd1) : zeros;
+      left_f2      <= below ? SHIFT_W'(exp_f1 - 8'd1) : zeros;
       magnitude_f2 <= magnitude;
     end
   end
