@@ -62,7 +62,11 @@ module dv_smx_recip
   logic         [  E2_W-1:0] e2_bias_r3;
 
   logic         [  X1_W-1:0] x1_r4;
-  logic         [  P2_W-1:0] correction2_r4;
+  logic         [  P2_W-1:0] rows2       [E2_W];
+  logic         [  P2_W-1:0] rows2_sum;
+  logic         [  P2_W-1:0] rows2_carry;
+  logic         [  P2_W-1:0] sum2_r4;
+  logic         [  P2_W-1:0] carry2_r4;
   logic         [   G_W-1:0] g;
 
   logic         [   G_W-1:0] g_r5;
@@ -135,17 +139,35 @@ module dv_smx_recip
     end
   end
 
-  // Second step, x2 = x1 + x1 * e2, with the product registered ahead of the sum
+  // Second step, x2 = x1 + x1 * e2. The product x1 * (e2 + 2^15) is kept in carry-save form,
+  // and its carry chain joins the sum in the next stage.
+  always_comb begin
+    for (int row = 0; row < E2_W; row++) begin
+      rows2[row] = e2_bias_r3[row] ? (P2_W'(x1_r3) << row) : '0;
+    end
+  end
+
+  dv_vec_csa #(
+      .ROWS (E2_W),
+      .WIDTH(P2_W)
+  ) u_csa2 (
+      .csa_rows (rows2),
+      .csa_sum  (rows2_sum),
+      .csa_carry(rows2_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (enable) begin
-      x1_r4          <= x1_r3;
-      correction2_r4 <= P2_W'(x1_r3) * P2_W'(e2_bias_r3);
+      x1_r4     <= x1_r3;
+      sum2_r4   <= rows2_sum;
+      carry2_r4 <= rows2_carry;
     end
   end
 
   // Sum the second step as x1 * 2^28 + x1 * (e2 + 2^15) - x1 * 2^15, then g estimates
-  // floor(2^48 / M) or one less
-  assign g = G_W'(({x1_r4, 28'd0} + S2_W'(correction2_r4) - S2_W'({x1_r4, 15'd0})) >> 21);
+  // floor(2^48 / M) or one less. The product fits its 34 bits, so the carry out of the
+  // carry-save pair is dropped.
+  assign g = G_W'(({x1_r4, 28'd0} + S2_W'(P2_W'(sum2_r4 + carry2_r4)) - S2_W'({x1_r4, 15'd0})) >> 21);
 
   always_ff @(posedge clk) begin
     if (enable) begin
