@@ -62,6 +62,8 @@ module dv_smx
   logic                                live;
   logic                                enable;
   logic             [     DRAIN_W-1:0] drain_q;
+  logic                                drain_start;
+  logic                                close_q;
   logic                                abort_q;
 
   // Scale constant
@@ -163,6 +165,7 @@ module dv_smx
       busy_q  <= 1'b0;
       abort_q <= 1'b0;
       drain_q <= '0;
+      close_q <= 1'b0;
     end else begin
       start_q <= accept;
       abort_q <= abort;
@@ -173,19 +176,22 @@ module dv_smx
       end else if (end_fire) begin
         busy_q <= 1'b0;
       end
-      if (abort && !abort_q && (busy_q || seq_busy || tag_valid)) begin
+      if (drain_start) begin
         drain_q <= DRAIN_W'(DRAIN);
       end else if (drain_q != '0) begin
         drain_q <= drain_q - 1'b1;
       end
+      close_q <= !drain_start && (drain_q == DRAIN_W'(CLOSE_AT + 1));
     end
   end
 
+  assign drain_start = abort && !abort_q && (busy_q || seq_busy || tag_valid);
+
   // The pipelines run freely while they drain after an abort, and their results are dropped. An
   // abort that finds the stage empty starts no drain, so the engine stays idle through it.
-  assign live   = !abort && (drain_q == '0);
+  assign live = !abort && (drain_q == '0);
   assign enable = advance || !live;
-  assign busy   = busy_q;
+  assign busy = busy_q;
 
   // Form the scale constant once per descriptor
   dv_smx_const #(
@@ -309,8 +315,9 @@ module dv_smx
   assign chunk_take = path_out_valid && live && (path_out_tag.pass == SMX_PASS_STATS);
 
   // An abort can cut a row short, so once the datapath has drained the open row is closed with an
-  // empty chunk, which leaves the partials between rows for the next descriptor
-  assign row_close = row_open_q && (drain_q == DRAIN_W'(CLOSE_AT));
+  // empty chunk, which leaves the partials between rows for the next descriptor. The drain count
+  // is decoded a cycle early (close_q), because the close steers the partials' merge inputs.
+  assign row_close = row_open_q && close_q;
   assign part_in_valid = chunk_take || row_close;
 
   always_ff @(posedge clk or negedge rst_n) begin
