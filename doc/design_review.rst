@@ -593,3 +593,19 @@ feature was built.
        the shifts.
      - ``make synth``, the ``smx_*`` and ``vq_softmax_*`` tests
      - Runs; ``make synth`` outside CI
+   * - 44
+     - The reciprocal's second Newton-Raphson step (a signed multiply and
+       an add in one stage) met 2.5 ns by only 20.4 ps in the release 1.1
+       full-size synthesis, and slacks of unchanged logic move by tens of
+       picoseconds between netlists. With that step split alone, the first
+       step (also a signed multiply and an add) missed by 4.7 ps.
+     - Medium
+     - Both steps multiply unsigned: the first by 2^24 + e1 as one product,
+       the second by e2 + 2^15 into a carry-save pair that the next stage
+       adds with the rest of the step. The row end takes 20 cycles, one
+       more. The merge adder counts leading zeros on each difference ahead
+       of the borrow select, and the row close is decoded a cycle early.
+       Every result bit is unchanged.
+     - ``make synth``, ``make synth-dv_vq``, ``smx_rows_recip_sweep``, the
+       ``smx_*``, ``vq_softmax_*`` and ``softmax_rate_*`` tests
+     - Runs; ``make synth`` outside CI

@@ -368,10 +368,10 @@ The unit testbench measures them with every port ready, read data back in
 =================================================== ========== ==========
 SOFTMAX, MXFP8 E4M3 output                          ``init``   Cycles
 =================================================== ========== ==========
-256 rows of 256 scores                              1          8,240
+256 rows of 256 scores                              1          8,236
 256 rows of 256 scores                              0          8,240
-256 rows of 64 scores                               1          2,096
-256 rows of 64 scores                               0          2,094
+256 rows of 64 scores                               1          2,094
+256 rows of 64 scores                               0          2,095
 =================================================== ========== ==========
 
 Power-of-two table
