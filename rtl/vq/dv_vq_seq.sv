@@ -39,6 +39,7 @@ module dv_vq_seq
   localparam int unsigned BLK_W = 11;
   localparam int unsigned VECTOR_W = 14;
   localparam int unsigned STRIPE_W = 12;
+  localparam int unsigned FACTOR_STEPS = 2 ** FACTOR_ISSUE_W;
 
   dv_vq_seq_state_e                     seq_state_q;
   // Each view of the raw descriptor uses only its own fields
@@ -118,15 +119,18 @@ module dv_vq_seq
   logic                                 factor_active;
   logic                                 factor_issue;
   logic                                 factor_pass_end;
+  logic             [  SPM_WADDR_W-1:0] factor_addr_next    [FACTOR_STEPS];
+  logic             [     VECTOR_W-1:0] factor_left_next    [FACTOR_STEPS];
+  logic             [ FACTOR_STEPS-1:0] factor_end_at;
 
   // Column-axis walk
   logic                                 col_start;
   logic                                 col_quant;
   dv_vq_group_t                         col_group;
-  logic             [  SPM_WADDR_W-1:0] col_addr            [RD_PORTS];
+  logic             [  SPM_WADDR_W-1:0] col_addr            [    RD_PORTS];
   logic                                 col_last;
   dv_vq_group_t                         row_group;
-  logic             [  SPM_WADDR_W-1:0] row_addr            [RD_PORTS];
+  logic             [  SPM_WADDR_W-1:0] row_addr            [    RD_PORTS];
 
   assign cmd_quant = dv_desc_quant_t'(cmd.desc);
   assign cmd_vec = dv_desc_vec_t'(cmd.desc);
@@ -217,7 +221,17 @@ module dv_vq_seq
   assign factor_slot = factor_slot_q;
   assign factor_urgent = (factor_lead_q == '0);
   assign factor_issue = (factor_taken != '0);
-  assign factor_pass_end = (factor_pass_left_q == VECTOR_W'(factor_taken));
+  assign factor_pass_end = factor_end_at[factor_taken];
+
+  // Step the factor stream by every count ahead of the port claims, which settle late, so that
+  // their count only selects the next address and words left
+  always_comb begin
+    for (int k = 0; k < FACTOR_STEPS; k++) begin
+      factor_addr_next[k] = factor_addr_q + SPM_WADDR_W'(k);
+      factor_left_next[k] = factor_pass_left_q - VECTOR_W'(k);
+      factor_end_at[k]    = (factor_pass_left_q == VECTOR_W'(k));
+    end
+  end
 
   // A row that opens a factor window waits until its word is read, in this cycle at the
   // latest. A row group that takes every port leaves them to the factor reads instead.
@@ -480,8 +494,8 @@ module dv_vq_seq
           cmd_vector_words : '0;
       factor_passes_q <= cmd_stripes - 1'b1;
     end else if (factor_issue) begin
-      factor_addr_q      <= factor_addr_q + SPM_WADDR_W'(factor_taken);
-      factor_pass_left_q <= factor_pass_left_q - VECTOR_W'(factor_taken);
+      factor_addr_q      <= factor_addr_next[factor_taken];
+      factor_pass_left_q <= factor_left_next[factor_taken];
       if (factor_pass_end && (factor_passes_q != '0)) begin
         factor_addr_q      <= desc_factor_base_q;
         factor_pass_left_q <= desc_factor_words_q;
