@@ -604,8 +604,9 @@ feature was built.
        the second by e2 + 2^15 into a carry-save pair that the next stage
        adds with the rest of the step. The row end takes 20 cycles, one
        more. The merge adder counts leading zeros on each difference ahead
-       of the borrow select, and the row close is decoded a cycle early.
-       Every result bit is unchanged.
+       of the borrow select, the row close is decoded a cycle early, and the
+       VQ sequencer steps its row-factor address by every count ahead of
+       the read-port claims. Every result bit is unchanged.
      - ``make synth``, ``make synth-dv_vq``, ``smx_rows_recip_sweep``, the
        ``smx_*``, ``vq_softmax_*`` and ``softmax_rate_*`` tests
      - Runs; ``make synth`` outside CI
