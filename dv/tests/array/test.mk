@@ -53,6 +53,10 @@ $(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e
 array_small_PARAMS := ROWS=4 COLS=2
 array_small_TIMEOUT := 900
 
+# The start fill of a job from an idle array under scratchpad stalls
+$(eval $(call array_test,array_start_fill,start_fill,39))
+array_start_fill_PARAMS := ROWS=4 COLS=2
+
 # Transposed BF16 operands and convolution results to memory
 $(eval $(call array_test,array_transpose,gemm_transpose,25))
 array_transpose_PARAMS := TRAINING=1

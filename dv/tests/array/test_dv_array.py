@@ -175,6 +175,73 @@ async def gemm_contention(dut):
 
 
 @cocotb.test()
+async def start_fill(dut):
+    """Jobs from an idle array under scratchpad stalls: at the first K-step
+    every FP8 lane has received the block it unpacks and three more words of
+    its operand rows."""
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(spm_stall=0.5, spm_jitter=8, seed=SEED + 11)
+    engine.spm.read_log = []
+    rng = np.random.default_rng(SEED + 11)
+    alloc = Allocator()
+    issue_ctl = dut.u_dut.issue_ctl
+    valid_bit = len(issue_ctl.value) - 1
+    lanes = [("a", rows), ("a_second", rows), ("b", cols)]
+    returned = {f"{prefix}{lane}": 0 for prefix, count in lanes for lane in range(count)}
+    armed = []
+
+    # Count the reads each port returns, and note the counts at the first K-step of a job
+    async def count_reads():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for prefix, count in lanes:
+                rvalid = int(getattr(dut, f"{prefix}_rvalid").value)
+                for lane in range(count):
+                    if rvalid >> lane & 1:
+                        returned[f"{prefix}{lane}"] += 1
+            if armed and armed[-1] is None and (int(issue_ctl.value) >> valid_bit) & 1:
+                armed[-1] = dict(returned)
+
+    cocotb.start_soon(count_reads())
+
+    # One job at a time, each from an idle array
+    for index, fmt in enumerate((fm.FMT_E4M3, fm.FMT_E5M2, fm.FMT_E4M3, fm.FMT_E5M2)):
+        case = GemmCase(fmt, fmt, rows, cols, 1024)
+        place_gemm(engine.spm, case, alloc, rng)
+        expected = expected_c(engine.spm, case)
+        await engine.wait_idle(1000)
+        await RisingEdge(dut.clk)
+        before = dict(returned)
+        armed.append(None)
+        await engine.issue(index, case.descriptor())
+        await engine.wait_done(index + 1, 100000)
+        at_step = armed[-1]
+        assert at_step is not None, f"job {index}: no K-step seen"
+
+        # Match the returned reads to their requests in each port's order
+        accepted = {}
+        for name, addr in engine.spm.read_log:
+            accepted.setdefault(name, []).append(addr)
+        regions = {"a": (case.a_addr, case.m * case.a_pitch), "b": (case.b_addr, case.n * case.b_pitch)}
+        row_words = {"a": case.a_pitch // 32, "b": case.b_pitch // 32}
+        for side, count in (("a", rows), ("b", cols)):
+            base, size = regions[side]
+            for lane in range(count):
+                words = 0
+                for name in (f"{side}{lane}", f"{side}_second{lane}"):
+                    if name in returned:
+                        got = accepted.get(name, [])[before[name]:at_step[name]]
+                        words += sum(1 for addr in got if base <= 32 * addr < base + size)
+                need = min(4, row_words[side])
+                assert words >= need, (f"job {index}: {side.upper()} lane {lane} had {words} words of its "
+                                       f"rows at the first K-step, expected at least {need}")
+        dut._log.info("job %d: every lane held the start fill at the first K-step", index)
+        check_c(dut, engine.spm, case, expected, f"start fill job {index}")
+
+
+@cocotb.test()
 async def drain_port_order(dut):
     """Short GEMMs back to back on slow, uneven reload and drain ports: every
     descriptor's results are in the scratchpad in the cycle it retires."""
