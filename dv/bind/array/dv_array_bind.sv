@@ -134,6 +134,7 @@ bind dv_array_reload dv_array_reload_checker #(
     .rst_n     (rst_n),
     .flush     (flush),
     .req_take  (req_take),
+    .req_free  (req_load),
     .req_valid (reload_spm_req_valid),
     .req_ready (spm_reload_req_ready),
     .req_addr  (req_addr_q),

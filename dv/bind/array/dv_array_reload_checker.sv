@@ -11,6 +11,7 @@ module dv_array_reload_checker
     input logic                                   rst_n,
     input logic                                   flush,
     input logic [           1:0]                  req_take,
+    input logic [           1:0]                  req_free,
     input logic [           1:0]                  req_valid,
     input logic [           1:0]                  req_ready,
     input logic [           1:0][SPM_WADDR_W-1:0] req_addr,
@@ -53,6 +54,21 @@ module dv_array_reload_checker
       end
     end
   end
+
+  // Send rows to the ports in turn, from the first port after reset, when both can take one
+  logic next_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_port_q <= 1'b0;
+    end else if (|req_take) begin
+      next_port_q <= !req_take[1];
+    end
+  end
+
+  a_ports_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|req_take) && (&req_free) |-> req_take[next_port_q]);
 
   // Issue a row to one port only
   a_one_port_per_row :

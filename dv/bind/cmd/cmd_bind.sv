@@ -70,7 +70,8 @@ bind dv_cmd dv_cmd_checker u_dv_cmd_checker (
     .cmd_regs_halt(cmd_regs_halt),
     .cmd_regs_job_ok(cmd_regs_job_ok),
     .cmd_regs_retired(cmd_regs_retired),
-    .job_length(u_job.job_length_q)
+    .job_length(u_job.job_length_q),
+    .decode_slot_s2(u_decode.slot_s2)
 );
 
 bind dv_regs dv_regs_checker u_dv_regs_checker (

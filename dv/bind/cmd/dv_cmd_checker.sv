@@ -28,8 +28,19 @@ module dv_cmd_checker
     input logic              cmd_regs_halt,
     input logic              cmd_regs_job_ok,
     input logic       [14:0] cmd_regs_retired,
-    input logic       [14:0] job_length
+    input logic       [14:0] job_length,
+    input dv_cmd_slot_t [SLOTS-1:0] decode_slot_s2
 );
+
+  // Keep a paired slot in its partner's address space
+  for (genvar k = 0; k < SLOTS; k++) begin : g_pair_space
+    localparam int unsigned PARTNER = (k == INDEX_SLOT) ? INDEX_PAIR_SLOT : k + 1;
+    if (PARTNER < SLOTS) begin : g_partner
+      a_pair_space :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          decode_slot_s2[k].pair |-> decode_slot_s2[PARTNER].mem == decode_slot_s2[k].mem);
+    end
+  end
 
   // Keep AXI requests stable until taken
   a_ar_hold :
