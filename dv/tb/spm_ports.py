@@ -20,6 +20,10 @@ READ_LATENCY = 6
 FULL_WRITE_LATENCY = 3
 PARTIAL_WRITE_LATENCY = 5
 GRANT_TO_RVALID = 5
+GRANT_TO_FULL_WDONE = 2
+GRANT_TO_PARTIAL_WDONE = 4
+PARTIAL_WRITE_HOLD = 2
+AGE_CYCLES = 16
 
 READ_FIELDS = ("valid", "ready", "addr", "write", "rvalid", "rdata")
 WRITE_FIELDS = ("valid", "ready", "addr", "write", "mask", "data", "wdone")
@@ -93,13 +97,19 @@ class Port:
         self.due = deque()
         self.last_due = 0
         self.bank_queue = deque()
+        self.head_since = 0
         self.held = None
         self.accepted = 0
+        self.bank_grants = 0
+        self.bank_wait = 0
+        self.longest_wait = 0
+        self.aged_grants = 0
 
     def clear(self):
         self.due.clear()
         self.last_due = 0
         self.bank_queue.clear()
+        self.head_since = 0
         self.held = None
 
 
@@ -109,7 +119,8 @@ class PortGroup:
 
     A read group has valid, ready, addr, rvalid and rdata, and write when the
     port carries it. A write group is a single port with valid, ready, addr,
-    write, mask, data and wdone.
+    write, mask, data and wdone. ``operand`` and ``engine`` give the
+    arbitration class of the ports in the bank model.
     """
 
     name: str
@@ -117,22 +128,28 @@ class PortGroup:
     lanes: int
     signals: dict
     operand: bool = False
+    engine: bool = False
     ready_bits: int = 0
     ports: list = field(default_factory=list)
     driven: dict = field(default_factory=dict)
 
     def __post_init__(self):
         assert self.kind in ("read", "write"), f"{self.name}: unknown direction {self.kind}"
+        assert not (self.operand and self.engine), f"{self.name}: ports of one class only"
         assert self.kind == "read" or self.lanes == 1, f"{self.name}: write ports are modelled one per group"
         self.ports = [Port(self.name if self.lanes == 1 else f"{self.name}{lane}") for lane in range(self.lanes)]
 
     @classmethod
-    def from_prefix(cls, dut, prefix, kind, lanes=1, operand=False):
+    def from_prefix(cls, dut, prefix, kind, lanes=1, operand=False, engine=False):
         """Group whose signals are named <prefix>_<field>; write is optional on a read port."""
         fields = READ_FIELDS if kind == "read" else WRITE_FIELDS
         signals = {name: getattr(dut, f"{prefix}_{name}") for name in fields
                    if name != "write" or kind == "write" or hasattr(dut, f"{prefix}_write")}
-        return cls(prefix, kind, lanes, signals, operand)
+        return cls(prefix, kind, lanes, signals, operand, engine)
+
+    @property
+    def banked(self):
+        return self.operand or self.engine
 
     def signal(self, name):
         return self.signals.get(name)
@@ -155,12 +172,18 @@ class SpmPorts:
     its word from the image when it is accepted or when it returns
     (``read_at``), both points that the specification allows.
 
-    With ``banks`` set, the operand ports follow the scratchpad banks instead
-    of random ready. Each one queues two requests, the head of a queue
-    competes for its bank from the cycle after it was accepted, every bank
-    grants one operand request a cycle in round robin, and the word returns
-    5 cycles after its grant. Ready is high while the queue had room at the
-    start of the cycle.
+    With ``banks`` set, the operand and engine ports follow the scratchpad
+    banks instead of random ready. Each one queues two requests, the head of
+    a queue competes for its bank from the cycle after it was accepted, and
+    every bank grants one request a cycle by the class order of the
+    specification: an aged engine request, operands in round robin, then
+    engine requests in round robin. An engine request ages after 16 cycles at
+    the head of its queue, and after an aged grant the next grant follows
+    the class order when a request that is not aged waits. A read returns 5
+    cycles after its grant, a full write is counted 2 cycles after it and a
+    partial write 4, and a bank grants nothing in the 2 cycles after a
+    partial write. Ready is high while the queue had room at the start of
+    the cycle.
     """
 
     def __init__(self, dut, groups, rng, image=None, stall=0.0, read_jitter=0, write_jitter=0,
@@ -176,7 +199,12 @@ class SpmPorts:
         self.read_at = read_at
         self.banks = False
         self.bank_next = [0] * (BANK_MASK + 1)
+        self.engine_next = [0] * (BANK_MASK + 1)
+        self.aged_next = [0] * (BANK_MASK + 1)
+        self.last_aged = [False] * (BANK_MASK + 1)
+        self.bank_hold = [0] * (BANK_MASK + 1)
         self.operand_ports = [port for group in groups if group.operand for port in group.ports]
+        self.engine_ports = [port for group in groups if group.engine for port in group.ports]
         self.read_log = [] if log_reads else None
         self.commits = []
         self.cycle = 0
@@ -220,7 +248,8 @@ class SpmPorts:
         for group in self.groups:
             if group.kind != "write":
                 continue
-            for _, addr, mask, _ in group.ports[0].due:
+            port = group.ports[0]
+            for _, addr, mask, _ in list(port.bank_queue) + list(port.due):
                 for lane in range(WORD_BYTES):
                     byte = addr * WORD_BYTES + lane
                     if mask >> lane & 1 and lo <= byte < hi:
@@ -305,24 +334,68 @@ class SpmPorts:
                 ready = len(port.bank_queue) < QUEUE_DEPTH
             else:
                 ready = self.rng.random() >= self.stall
+            # Draw for the engine ports in the bank model too, so that the
+            # runs that follow it keep their random stream
+            if self.banks and group.engine:
+                ready = len(port.bank_queue) < QUEUE_DEPTH
             bits |= int(ready and not self.quiet) << lane
         group.ready_bits = bits
         group.put("ready", bits)
 
     def _grant(self, cycle):
-        """Grant one waiting operand read per bank, round robin over the ports."""
-        ports = self.operand_ports
-        contenders = {}
-        for index, port in enumerate(ports):
-            if port.bank_queue and port.bank_queue[0][0] < cycle:
-                contenders.setdefault(bank_of(port.bank_queue[0][1]), []).append(index)
-        for bank, indices in contenders.items():
-            start = self.bank_next[bank]
-            pick = min(indices, key=lambda index: (index - start) % len(ports))
-            self.bank_next[bank] = (pick + 1) % len(ports)
-            port = ports[pick]
-            _, addr = port.bank_queue.popleft()
-            self._queue_read(port, addr, cycle + GRANT_TO_RVALID)
+        """Grant one waiting request per bank: aged, then operand, then engine."""
+        heads = {}
+        for engine, ports in ((False, self.operand_ports), (True, self.engine_ports)):
+            for index, port in enumerate(ports):
+                if port.bank_queue and port.bank_queue[0][0] < cycle:
+                    aged = engine and cycle >= port.head_since + AGE_CYCLES
+                    heads.setdefault(bank_of(port.bank_queue[0][1]), []).append((engine, index, aged))
+        for bank, waiting in heads.items():
+            if cycle <= self.bank_hold[bank]:
+                continue
+
+            # Pick by class, alternating aged grants with the others
+            aged = [index for _, index, old in waiting if old]
+            young = any(not old for _, _, old in waiting)
+            operands = [index for engine, index, _ in waiting if not engine]
+            engines = [index for engine, index, _ in waiting if engine]
+            if aged and not (self.last_aged[bank] and young):
+                port = self.engine_ports[self._round_robin(aged, self.aged_next, bank, len(self.engine_ports))]
+                port.aged_grants += 1
+                self.last_aged[bank] = True
+            elif operands:
+                port = self.operand_ports[self._round_robin(operands, self.bank_next, bank, len(self.operand_ports))]
+                self.last_aged[bank] = False
+            else:
+                port = self.engine_ports[self._round_robin(engines, self.engine_next, bank, len(self.engine_ports))]
+                self.last_aged[bank] = False
+
+            # Count the wait from the head, start the request, move the queue up
+            wait = cycle - port.head_since
+            port.bank_grants += 1
+            port.bank_wait += wait
+            port.longest_wait = max(port.longest_wait, wait)
+            _, addr, mask, data = port.bank_queue.popleft()
+            if port.bank_queue:
+                port.head_since = max(port.bank_queue[0][0] + 1, cycle + 1)
+            if mask is None:
+                self._queue_read(port, addr, cycle + GRANT_TO_RVALID)
+                continue
+            latency = GRANT_TO_FULL_WDONE
+            if mask != FULL_MASK:
+                latency = GRANT_TO_PARTIAL_WDONE
+                self.bank_hold[bank] = cycle + PARTIAL_WRITE_HOLD
+            due = max(cycle + latency, port.last_due)
+            port.last_due = due
+            port.due.append((due, addr, mask, data))
+
+    @staticmethod
+    def _round_robin(indices, pointers, bank, count):
+        """Take the first index at or after the bank's pointer and move the pointer past it."""
+        start = pointers[bank]
+        pick = min(indices, key=lambda index: (index - start) % count)
+        pointers[bank] = (pick + 1) % count
+        return pick
 
     def _queue_read(self, port, addr, due):
         due = max(due, port.last_due + 1)
@@ -386,15 +459,23 @@ class SpmPorts:
             assert flag == 0, f"{port.name}: read port request with the write flag {flag}"
             if self.read_log is not None:
                 self.read_log.append((port.name, addr))
-            if self.banks and group.operand:
-                port.bank_queue.append((cycle, addr))
+            if self.banks and group.banked:
+                self._queue_bank(port, (cycle, addr, None, None))
             else:
                 self._queue_read(port, addr, cycle + READ_LATENCY + self._jitter(self.read_jitter))
             return
         addr, flag, mask, data = request
         assert flag == 1, f"{port.name}: write port request without the write flag ({flag})"
         assert mask != 0, f"{port.name}: scratchpad write with an empty mask"
+        if self.banks and group.engine:
+            self._queue_bank(port, (cycle, addr, mask, data))
+            return
         latency = FULL_WRITE_LATENCY if mask == FULL_MASK else PARTIAL_WRITE_LATENCY
         due = max(cycle + latency + self._jitter(self.write_jitter), port.last_due)
         port.last_due = due
         port.due.append((due, addr, mask, data))
+
+    def _queue_bank(self, port, entry):
+        if not port.bank_queue:
+            port.head_since = entry[0] + 1
+        port.bank_queue.append(entry)

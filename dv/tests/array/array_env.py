@@ -83,10 +83,10 @@ def array_ports(dut, rng, rows, cols, stall, jitter):
         PortGroup.from_prefix(dut, "a", "read", rows, operand=True),
         PortGroup.from_prefix(dut, "a_second", "read", rows, operand=True),
         PortGroup.from_prefix(dut, "b", "read", cols, operand=True),
-        PortGroup.from_prefix(dut, "reload", "read"),
-        PortGroup.from_prefix(dut, "reload_second", "read"),
-        PortGroup.from_prefix(dut, "drain", "write"),
-        PortGroup.from_prefix(dut, "drain_second", "write"),
+        PortGroup.from_prefix(dut, "reload", "read", engine=True),
+        PortGroup.from_prefix(dut, "reload_second", "read", engine=True),
+        PortGroup.from_prefix(dut, "drain", "write", engine=True),
+        PortGroup.from_prefix(dut, "drain_second", "write", engine=True),
     ]
     return SpmPorts(dut, groups, rng, image=image, stall=stall, read_jitter=jitter, write_jitter=jitter)
 
