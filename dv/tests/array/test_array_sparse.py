@@ -212,11 +212,11 @@ def zero_past(values, index_words, blocks, fmt, limit_of):
     return kept
 
 
-def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1, distinct=True):
+def sparse_gemm(spm, alloc, rng, fmt_a, fmt_b, m, n, k, slack=1, distinct=True, acc=0):
     """Place a GEMM with dense A and compressed B, and return its descriptor
     and the expected stream of every tile in walk order. Each pitch is the
     row's length plus slack words."""
-    case = GemmCase(fmt_a, fmt_b, m, n, k)
+    case = GemmCase(fmt_a, fmt_b, m, n, k, acc=acc)
     blocks = -(-k // 32)
     a_codes = random_codes(rng, fmt_a, (m, blocks * 32))
     if fmt_a in (fm.FMT_E5M2, fm.FMT_E4M3):
@@ -513,6 +513,106 @@ async def sparse_rate(dut):
             results.append((fmt, label, await measure_sparse(dut, engine, fmt, k, banks, label)))
     for fmt, label, busy in results:
         assert busy >= SPARSE_TARGETS[fmt], f"{label}: busy {busy:.3f} of the sparse peak"
+
+
+# Busy fractions that the specification requires of M = N = 64 at 16 by 8
+# with the 32 banks, by format and K, in both acc modes. Other runs are logged.
+SPARSE_BANK_TARGETS = {(fm.FMT_E4M3, 1024): 0.90, (fm.FMT_MXINT8, 1024): 0.95}
+
+SPARSE_BANK_RUNS = (
+    (fm.FMT_E4M3, 1024, True),
+    (fm.FMT_E4M3, 512, True),
+    (fm.FMT_E4M3, 512, False),
+    (fm.FMT_MXINT8, 1024, True),
+)
+
+
+def engine_port_figures(spm):
+    """Grants, mean and longest bank wait and aged grants of each reload and drain port."""
+    out = []
+    for port in spm.engine_ports:
+        mean = port.bank_wait / port.bank_grants if port.bank_grants else 0.0
+        out.append(f"{port.name} {port.bank_grants} grants, wait {mean:.1f} mean {port.longest_wait} most, "
+                   f"{port.aged_grants} aged")
+    return "; ".join(out)
+
+
+def reset_port_figures(spm):
+    for port in spm.operand_ports + spm.engine_ports:
+        port.bank_grants = port.bank_wait = port.longest_wait = port.aged_grants = 0
+
+
+async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
+    """Run one sparse GEMM of M = N = 64 alone, check C against the model's
+    dense result on the decompressed B and return its busy fraction."""
+    await engine.wait_idle(1000)
+    spm = engine.spm
+    spm.stall = 0.0
+    spm.read_jitter = spm.write_jitter = 0
+    spm.banks = banks
+    reset_port_figures(spm)
+    rng = np.random.default_rng(SEED + k + acc)
+    descriptor, tiles, case = sparse_gemm(spm, Allocator(), rng, fmt, fmt, 64, 64, k, slack=0, acc=acc)
+    init = read_c(spm, case) if acc else None
+    expected = expected_from_codes(case, init)
+    dut._log.info("%s: %d tiles of %d K-steps, A pitch %d B, C pitch %d B", label, len(tiles), len(tiles[0]),
+                  case.a_pitch, case.out_pitch)
+
+    # Issue alone and count K-steps from the first to the last
+    engine.steps = 0
+    engine.first_step = None
+    start = engine.cycle
+    index = len(engine.done)
+    await engine.issue(index, descriptor)
+    await engine.wait_done(index + 1, 400000)
+    total = engine.done[index][2] - start
+    span = engine.last_step - engine.first_step + 1
+    steps_ideal = sum(len(tile) for tile in tiles)
+    busy = engine.steps / span
+    dense_macs = case.macs() / total
+    dut._log.info("SPARSE RATE %s: K=%d, %d K-steps (ideal %d) in %d cycles from first to last step, busy %.3f, "
+                  "%d cycles and %.0f dense MACs per cycle from issue to done", label, k, engine.steps, steps_ideal,
+                  span, busy, total, dense_macs)
+    if banks:
+        dut._log.info("%s engine ports: %s", label, engine_port_figures(spm))
+    assert engine.steps == steps_ideal, f"{label}: K-step count differs from the tile walk"
+
+    # Results against the model's dense GEMM on the decompressed B
+    got = read_c(spm, case)
+    bad = np.argwhere(got != expected)
+    if bad.size:
+        row, col = bad[0]
+        raise AssertionError(f"{label}: {len(bad)} of {case.m * case.n} results differ, first C[{row}][{col}] = "
+                             f"{got[row, col]:#010x}, expected {expected[row, col]:#010x}")
+    dut._log.info("%s: %d results match the model's dense result on the decompressed B", label, case.m * case.n)
+    return busy
+
+
+@cocotb.test()
+async def sparse_rate_banks(dut):
+    """Sparse GEMMs of M = N = 64 with A rows at their natural pitch against
+    the 32-bank model, whose reload and drain ports contend with the operand
+    lanes, with acc=zero and acc=load."""
+    assert dims(dut) == (16, 8), "the sparse rate requirements are stated at 16 by 8"
+    engine = await start(dut, SEED + 5)
+    names = {fm.FMT_E4M3: "E4M3", fm.FMT_MXINT8: "MXINT8"}
+    results = []
+    for fmt, k, banks in SPARSE_BANK_RUNS:
+        for acc in (0, 1):
+            label = f"{names[fmt]} K={k} acc={'load' if acc else 'zero'} {'banks' if banks else 'ideal'}"
+            busy = await measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label)
+            results.append((fmt, k, banks, label, busy))
+    engine.spm.banks = False
+
+    # Judge only the runs that the specification names
+    missed = []
+    for fmt, k, banks, label, busy in results:
+        target = SPARSE_BANK_TARGETS.get((fmt, k)) if banks else None
+        dut._log.info("SPARSE RATE SUMMARY %s: busy %.3f%s", label, busy,
+                      f", required {target:.2f}" if target else ", no requirement")
+        if target and busy < target:
+            missed.append(f"{label}: busy {busy:.3f} under {target:.2f}")
+    assert not missed, "; ".join(missed)
 
 
 @cocotb.test()
