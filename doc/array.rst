@@ -598,11 +598,14 @@ A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
 covers one block per cycle and a sparse MXINT8 GEMM one block every four.
 The testbench measured sparse GEMMs of 32 by 16 outputs (four tiles) with A
 rows at their natural pitch, 1 KiB for E4M3 at K = 1,024, against the
-scratchpad model above and against a model of the 32 banks with the
-scratchpad's address map, two-entry queues on the operand ports, one
-round-robin grant per bank and cycle, and reads answered 5 cycles after
-their grant. MACs are counted as the dense GEMM on the decompressed B
-would count them.
+scratchpad model above and against a model of the 32 banks. The bank model
+has the scratchpad's address map and a two-entry queue on every operand,
+reload and drain port, and each bank grants one request per cycle in the
+class order of `Scratchpad`_ (Arbitration), with the reload and drain in
+the engine class, aged after 16 cycles at the head of their queues. Reads
+are answered 5 cycles after their grant and full writes counted 2 cycles
+after it. MACs are counted as the dense GEMM on the decompressed B would
+count them.
 
 =============== ====== =========== ============ ============ ============
 Format pair     K      K-steps     Model        Busy cycles  MACs per
@@ -613,6 +616,42 @@ E4M3 x E4M3     1,024  32          Banks        96.2%        2,583
 MXINT8 x MXINT8 512    64          Ideal        100%         846
 MXINT8 x MXINT8 512    64          Banks        100%         819
 =============== ====== =========== ============ ============ ============
+
+The rate requirements of `Sparsity`_ are measured on GEMMs of 64 by 64
+outputs (32 tiles), so that every tile's drain, and with ``acc=load`` its
+reload, meets the operand lanes in the banks. A rows are at their natural
+pitch, 1 KiB at K = 1,024 and 512 bytes at K = 512, and every result is
+checked against the model's dense GEMM on the decompressed B. The runs are
+in ``make test-array_sparse_rate`` (295 s of CPU for all eight).
+
+=============== ====== ======== ====== ====== ======= ========= ============
+Format pair     K      K-steps  acc    Model  Busy    Cycles,   Requirement
+                       per tile                       issue to
+                                                      done
+=============== ====== ======== ====== ====== ======= ========= ============
+E4M3 x E4M3     1,024  32       zero   Banks  89.0%   1,222     At least 90%
+E4M3 x E4M3     1,024  32       load   Banks  88.1%   1,242     At least 90%
+E4M3 x E4M3     512    16       zero   Banks  62.1%   888       None
+E4M3 x E4M3     512    16       load   Banks  54.5%   1,018     None
+E4M3 x E4M3     512    16       zero   Ideal  62.3%   878       None
+E4M3 x E4M3     512    16       load   Ideal  62.3%   888       None
+MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,161     At least 95%
+MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,176     At least 95%
+=============== ====== ======== ====== ====== ======= ========= ============
+
+The E4M3 GEMM at K = 1,024 misses its requirement in both modes. In runs
+made by hand outside the regression, the same GEMM was 100% busy in both
+modes against the ideal model and 90.6% busy against the bank model with
+only the operand lanes in the banks. So most of the loss comes from operand
+lanes that meet in the banks over 32 tiles, and the reload and drain in the
+banks cost a further 1.6 points with ``acc=zero`` and 2.5 with
+``acc=load``. Their requests waited 1.2 to 1.8 cycles for a grant on
+average and at most 16, and 5 of the 1,536 requests of both runs were
+granted aged. At K = 512 a tile of 16 K-steps is shorter than the 28 of
+full rate, so the ideal model gives 62.3% in both modes. With the banks
+``acc=zero`` stays at 62.1% and ``acc=load`` falls to 54.5%, because the
+reload and the drain then make two requests for every row of a 16-cycle
+tile.
 
 A sparse CONV tile has half the K-steps of the dense one in the MX
 floating-point pairs. A 3x3 E4M3 CONV with C = 128, an 8 by 8 input and 16

@@ -622,9 +622,11 @@ rows after them are faults found while the feature was built.
      - High
      - The drain and the reload each have a second port and send a tile's
        pending rows to either port, below the operand class.
-     - ``array_sparse_streams`` (``sparse_rate``), ``array_rate``,
-       ``array_out_mem_rate_*``, ``top_perf_sparse``
-     - Runs
+     - ``array_sparse_streams`` (``sparse_rate``), ``array_sparse_rate``
+       (32 tiles with the reload and drain ports in the bank model),
+       ``array_rate``, ``array_out_mem_rate_*``, ``top_perf_sparse``
+     - Runs; ``array_sparse_rate`` misses 90% at K = 1,024 (see the known
+       issues)
    * - P2
      - Sparse E4M3 GEMM with K = 1,024 and A at its 1 KiB pitch: with the
        bank map ``w[4:0] XOR w[9:5]`` the 16 lockstep A lanes use the 16
