@@ -504,7 +504,7 @@ async def measure_sparse(dut, engine, fmt, k, banks, label):
 @cocotb.test()
 async def sparse_rate(dut):
     """Long sparse GEMMs at the natural A pitch, with ideal ports and with
-    the operand bank model."""
+    the 32-bank model."""
     engine = await start(dut, SEED + 2)
     results = []
     for fmt, k, name in ((fm.FMT_E4M3, 1024, "E4M3"), (fm.FMT_MXINT8, 512, "MXINT8")):
