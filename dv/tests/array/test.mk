@@ -106,6 +106,6 @@ array_sparse_small_TIMEOUT := 900
 
 # Sparse rates of M = N = 64 against the 32-bank model with the reload and
 # drain ports in the banks
-$(eval $(call array_test,array_sparse_rate,sparse_rate_banks,39))
+$(eval $(call array_test,array_sparse_rate,sparse_bank_rate,39))
 array_sparse_rate_MODULE := test_array_sparse
 array_sparse_rate_TIMEOUT := 3600

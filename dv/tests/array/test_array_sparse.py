@@ -589,7 +589,7 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
 
 
 @cocotb.test()
-async def sparse_rate_banks(dut):
+async def sparse_bank_rate(dut):
     """Sparse GEMMs of M = N = 64 with A rows at their natural pitch against
     the 32-bank model, whose reload and drain ports contend with the operand
     lanes, with acc=zero and acc=load."""
