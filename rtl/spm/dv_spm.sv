@@ -3,6 +3,7 @@
 module dv_spm
   import dv_pkg::SPM_PORTS;
   import dv_pkg::SPM_PORT_RELOAD;
+  import dv_pkg::SPM_PORT_DMA_RD0;
   import dv_pkg::SPM_PORT_DMA_WR0;
   import dv_pkg::SPM_WORD_W;
   import dv_pkg::SPM_WADDR_W;
@@ -23,6 +24,7 @@ module dv_spm
   localparam int unsigned PORTS = SPM_PORTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned AGE_LIMIT = 16;
+  localparam int unsigned DMA_READ_AGE_LIMIT = 4;
   localparam int unsigned WINDOW_SLOTS = 8;
   localparam int unsigned WINDOW_TAGS = 32;
 
@@ -93,9 +95,10 @@ module dv_spm
       assign port_bank_entry[p]   = '0;
     end else begin : g_queue
       dv_spm_port #(
-          .BANKS    (BANKS),
-          .AGING    (p >= SPM_PORT_RELOAD),
-          .AGE_LIMIT(AGE_LIMIT)
+          .BANKS       (BANKS),
+          .AGING       (p >= SPM_PORT_RELOAD),
+          .AGE_LIMIT   ((p >= SPM_PORT_DMA_RD0) ? DMA_READ_AGE_LIMIT : AGE_LIMIT),
+          .AGE_IN_QUEUE(p >= SPM_PORT_DMA_RD0)
       ) u_port (
           .clk              (clk),
           .rst_n            (rst_n),

@@ -7,6 +7,7 @@ module dv_spm_port
     parameter int unsigned BANKS = 32,
     parameter bit AGING = 1'b0,
     parameter int unsigned AGE_LIMIT = 16,
+    parameter bit AGE_IN_QUEUE = 1'b0,
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1)
 ) (
@@ -35,7 +36,8 @@ module dv_spm_port
   logic        [COUNT_W-1:0] queue_count_q;
   logic                      queue_open_q;
   logic                      queue_launch_q;
-  logic        [  AGE_W-1:0] queue_age_q;
+  logic        [  AGE_W-1:0] queue_age_q     [SLOTS];
+  logic        [  SLOTS-1:0] queue_aging;
   logic                      queue_push;
   logic                      queue_pop;
   logic        [ BANK_W-1:0] queue_push_bank;
@@ -96,14 +98,21 @@ module dv_spm_port
     end
   end
 
-  // Count cycles the head has waited
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_age_q <= '0;
-    end else if (queue_pop || !port_bank_valid) begin
-      queue_age_q <= '0;
-    end else if (queue_age_q != AGE_W'(AGE_LIMIT)) begin
-      queue_age_q <= queue_age_q + 1'b1;
+  // Count cycles each request has waited, at the head only or, with
+  // AGE_IN_QUEUE, from acceptance on. A request that ages behind the head
+  // can take its bank as soon as it reaches the head.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_age
+    assign queue_aging[s] = (queue_count_q == COUNT_W'(SLOTS)) ? AGE_IN_QUEUE || (queue_rd_ptr_q == 1'(s))
+        : (queue_count_q != '0) && (queue_rd_ptr_q == 1'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_age_q[s] <= '0;
+      end else if (queue_push && (queue_wr_ptr_q == 1'(s))) begin
+        queue_age_q[s] <= '0;
+      end else if (queue_aging[s] && (queue_age_q[s] != AGE_W'(AGE_LIMIT))) begin
+        queue_age_q[s] <= queue_age_q[s] + 1'b1;
+      end
     end
   end
 
@@ -112,7 +121,7 @@ module dv_spm_port
   assign port_bank_index   = queue_bank_q[queue_rd_ptr_q];
   assign port_bank_write   = queue_req_q[queue_rd_ptr_q].write;
   assign port_bank_partial = queue_partial_q[queue_rd_ptr_q];
-  assign port_bank_urgent  = AGING && (queue_age_q == AGE_W'(AGE_LIMIT));
+  assign port_bank_urgent  = AGING && (queue_age_q[queue_rd_ptr_q] == AGE_W'(AGE_LIMIT));
   assign port_bank_entry   = queue_req_q[queue_launch_q];
 
 endmodule
