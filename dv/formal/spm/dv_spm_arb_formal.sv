@@ -11,7 +11,8 @@ module dv_spm_arb_formal #(
 ) (
     input logic             clk,
     input logic [PORTS-1:0] port_new_req,
-    input logic [PORTS-1:0] port_new_partial
+    input logic [PORTS-1:0] port_new_partial,
+    input logic [PORTS-1:0][$clog2(AGE_LIMIT + 1)-1:0] port_new_age
 );
 
   // Same bounds as the bound checker
@@ -48,7 +49,8 @@ module dv_spm_arb_formal #(
   end
 
   // Model each port head: held until granted, replaced at will, aged while
-  // it waits, exactly as the port queue does
+  // it waits. A new head starts at any age up to the limit, which covers
+  // the DMA read ports, whose requests age from acceptance and sooner.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -62,7 +64,7 @@ module dv_spm_arb_formal #(
           head_partial_q[p] <= port_new_partial[p];
         end
         if (!head_valid_q[p] || grant[p]) begin
-          head_age_q[p] <= '0;
+          head_age_q[p] <= (port_new_age[p] > AGE_W'(AGE_LIMIT)) ? AGE_W'(AGE_LIMIT) : port_new_age[p];
         end else if (head_age_q[p] != AGE_W'(AGE_LIMIT)) begin
           head_age_q[p] <= head_age_q[p] + 1'b1;
         end

@@ -31,6 +31,7 @@ module dv_spm_tb;
   localparam longint PARTIAL_LATENCY = 5;
   localparam longint GRANT_TO_RETURN = 5;
   localparam int AGE_LIMIT = 16;
+  localparam int DMA_READ_AGE_LIMIT = 4;
   localparam int OPERAND_BOUND = 239;
   localparam int LOWER_BOUND = 99;
 
@@ -140,6 +141,10 @@ module dv_spm_tb;
     if (port < SPM_PORT_RELOAD) return CLASS_OPERAND;
     if (port < SPM_PORT_DMA_RD0) return CLASS_ENGINE;
     return CLASS_DMA;
+  endfunction
+
+  function automatic bit is_dma_read(int port);
+    return port >= SPM_PORT_DMA_RD0 && port < dv_pkg::SPM_PORT_DMA_WR0;
   endfunction
 
   function automatic int class_bound(int port);
@@ -281,7 +286,7 @@ module dv_spm_tb;
     history[word] = keep;
   endfunction
 
-  function automatic void note_wait(int port, int wait_cycles);
+  function automatic void note_wait(int port, int wait_cycles, int queued_cycles);
     int c;
     c = port_class(port);
     if (wait_cycles > max_wait[c]) max_wait[c] = wait_cycles;
@@ -292,7 +297,16 @@ module dv_spm_tb;
       fail($sformatf(
            "port %0d waited %0d cycles, over the bound %0d", port, wait_cycles, class_bound(port)));
     end
-    if (measure_on && wait_cycles < measure_min_wait[c]) begin
+    // A DMA read ages from its acceptance, not from reaching the head
+    if (measure_on && measure_min_wait[c] != 0 && is_dma_read(port)) begin
+      if (queued_cycles < DMA_READ_AGE_LIMIT) begin
+        fail($sformatf(
+             "DMA read port %0d served %0d cycles after acceptance, ahead of a higher class",
+             port,
+             queued_cycles
+             ));
+      end
+    end else if (measure_on && wait_cycles < measure_min_wait[c]) begin
       fail($sformatf(
            "port %0d of class %0d served after %0d cycles, ahead of a higher class",
            port,
@@ -321,7 +335,7 @@ module dv_spm_tb;
       longint head;
       done = order[port].pop_front();
       head = (done.accept + 1 > last_grant[port] + 1) ? done.accept + 1 : last_grant[port] + 1;
-      if (done.read) note_wait(port, int'(done.grant - head));
+      if (done.read) note_wait(port, int'(done.grant - head), int'(done.grant - done.accept - 1));
       last_grant[port] = done.grant;
     end
   endfunction
