@@ -181,8 +181,14 @@ granted in order. Classes are served in this order:
 3. Engine ports (reload, drain and VQ), round robin among them.
 4. DMA ports, round robin among them.
 
-A request of an engine or DMA port that has been at the head of its queue
-for 16 cycles without a grant is aged. Aged requests are served ahead of
+A request of an engine port that has been at the head of its queue for 16
+cycles without a grant is aged, and so is an entry of a DMA write window
+that has competed for 16 cycles. A request of a DMA read port (50, 51) is
+aged 4 cycles after the port accepted it, whether or not it has reached the
+head. This keeps the stores in pace with the array beside a sparse GEMM,
+whose operand lanes read twice as often as a dense one's, and a read that
+has aged behind the head takes its bank as soon as it reaches the head.
+Aged requests are served ahead of
 every class, round robin among them, with one exception. When the last
 grant of the bank went to an aged request and a request that is not aged
 is waiting, the next grant follows the class order instead. So aged and
@@ -200,7 +206,9 @@ Operand        239 cycles  At most 39 other operand grants and one aged grant
                            cycles, after up to 2 cycles of an earlier merge
 Engine, DMA    99 cycles   16 cycles to age, up to 2 cycles of a merge, then
                            at most 13 other aged grants with one other grant
-                           before each and one before its own
+                           before each and one before its own. The DMA read
+                           ports age within 4 cycles, so the bound holds for
+                           them with 12 cycles to spare
 ============== =========== =====================================================
 
 DMA write window
@@ -287,15 +295,21 @@ test-spm_eight_banks test-spm_full``, was:
 ==================== ====== =========== ========= ========= ========= ======
 Test                 Banks  Bank words  Operand   Engine    DMA       Seed
 ==================== ====== =========== ========= ========= ========= ======
-``spm_reduced``      4      256         165       66        63        11
-``spm_eight_banks``  8      512         169       63        66        23
-``spm_full``         32     1024        163       66        67        37
+``spm_reduced``      4      256         165       67        58        11
+``spm_eight_banks``  8      512         177       67        67        23
+``spm_full``         32     1024        176       79        69        37
 ==================== ====== =========== ========= ========= ========= ======
+
+In the class priority phase the testbench checks that no DMA read port is
+served ahead of a waiting operand or engine request until 4 cycles after
+acceptance, and no other lower-class port until 16 cycles at the head.
 
 SymbiYosys proves the arbitration properties of one bank with PDR, so the
 proofs are unbounded. Run ``sby -f dv_spm_arb.sby TASK`` in
 ``dv/formal/spm``. The harness models each port head as the port queue
-does: held until granted and aged while it waits.
+does: held until granted and aged while it waits. A new head starts at any
+age up to the limit, which covers the DMA read ports, whose requests age
+from acceptance and after 4 cycles.
 
 ================== ====================== ============================= ==========
 Task               Ports (operand,        Properties                    Result
