@@ -9,9 +9,9 @@ module dv_spm_arb_formal #(
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
     localparam int unsigned LOWER_PORTS = ENGINE_PORTS + DMA_PORTS
 ) (
-    input logic             clk,
-    input logic [PORTS-1:0] port_new_req,
-    input logic [PORTS-1:0] port_new_partial,
+    input logic                                        clk,
+    input logic [PORTS-1:0]                            port_new_req,
+    input logic [PORTS-1:0]                            port_new_partial,
     input logic [PORTS-1:0][$clog2(AGE_LIMIT + 1)-1:0] port_new_age
 );
 
