@@ -431,20 +431,6 @@ regression today.
        ``top_transpose_rate``, ``dma_error_take``, ``top_dma_error_take``,
        ``array_conv_rate``
      - Runs; ``make synth`` outside CI
-   * - 44
-     - The target-4 job with a 2:4 B took 20,274 cycles against 19,275.
-       Its operand lanes read twice as often as in the dense job, so each
-       store read waited at the head of a DMA read port until it aged after
-       16 cycles, the stores fell behind the array, and 87 store requests
-       were still to issue after the last K-step.
-     - Medium
-     - The DMA read ports age each request from its acceptance and after 4
-       cycles, so the stores keep pace with the array. The job now takes
-       19,355 cycles and still misses its limit, by the idle cycles
-       between sparse K-steps (see the known issues in the README).
-     - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
-       ``spm_eight_banks``, ``spm_full``, the arbitration proofs
-     - Runs
 
 Softmax
 -------
@@ -713,3 +699,17 @@ rows after them are faults found while the feature was built.
      - ``make synth``, ``make synth-dv_pe``, ``pe_training`` and
        ``pe_inference`` with the checker's ``a_merge_align_early``
      - Runs; ``make synth`` outside CI
+   * - 46
+     - The target-4 job with a 2:4 B took 20,274 cycles against 19,275.
+       Its operand lanes read twice as often as in the dense job, so each
+       store read waited at the head of a DMA read port until it aged after
+       16 cycles, the stores fell behind the array, and 87 store requests
+       were still to issue after the last K-step.
+     - Medium
+     - The DMA read ports age each request from its acceptance and after 4
+       cycles, so the stores keep pace with the array. The job now takes
+       19,355 cycles and still misses its limit, by the idle cycles
+       between sparse K-steps (see the known issues in the README).
+     - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
+       ``spm_eight_banks``, ``spm_full``, the arbitration proofs
+     - Runs
