@@ -71,6 +71,7 @@ bind dv_cmd dv_cmd_checker u_dv_cmd_checker (
     .cmd_regs_job_ok(cmd_regs_job_ok),
     .cmd_regs_retired(cmd_regs_retired),
     .job_length(u_job.job_length_q),
+    .decode_valid_s2(u_decode.valid_s2),
     .decode_slot_s2(u_decode.slot_s2)
 );
 

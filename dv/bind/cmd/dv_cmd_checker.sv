@@ -29,6 +29,7 @@ module dv_cmd_checker
     input logic              cmd_regs_job_ok,
     input logic       [14:0] cmd_regs_retired,
     input logic       [14:0] job_length,
+    input logic              decode_valid_s2,
     input dv_cmd_slot_t [SLOTS-1:0] decode_slot_s2
 );
 
@@ -38,7 +39,8 @@ module dv_cmd_checker
     if (PARTNER < SLOTS) begin : g_partner
       a_pair_space :
       assert property (@(posedge clk) disable iff (!rst_n)
-          decode_slot_s2[k].pair |-> decode_slot_s2[PARTNER].mem == decode_slot_s2[k].mem);
+          decode_valid_s2 && decode_slot_s2[k].pair |->
+          decode_slot_s2[PARTNER].mem == decode_slot_s2[k].mem);
     end
   end
 
