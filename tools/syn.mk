@@ -163,14 +163,21 @@ dv_pnr_tile_PNR_LISTS := rtl/common/common.f rtl/spm/spm.f rtl/pe/pe.f rtl/array
 # A unit is named after its top, or gives the top in UNIT_TOP where one
 # module is a unit with several sets of parameters. Its parameters are those
 # of its instance, which box_params.py checks.
-dv_pnr_tile_UNITS := dv_pe dv_stream_walk $(addprefix dv_stream_lane_,a0 a1 a2 a3 b0 b1) \
+dv_pnr_tile_UNITS := dv_pe dv_stream_walk $(addprefix dv_stream_port_,a0 a1 b) \
+  $(addprefix dv_stream_lane_,a0 a1 a2 a3 b0 b1) \
   dv_stream_issue dv_array_reload dv_array_drain dv_array_writer dv_array dv_pnr_tile
 dv_pnr_tile_UNIT_PARAMS_dv_pe := TRAINING=0
 dv_pnr_tile_UNIT_PARAMS_dv_stream_walk := ROWS=4 COLS=2 TRAINING=0
+# Ports as each lane builds them: an A lane reads data on its first port and
+# data and scales on its second, a B lane data, scales and indices on its one
+$(foreach p,a0 a1 b,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_port_$p := dv_stream_port))
+dv_pnr_tile_UNIT_PARAMS_dv_stream_port_a0 := DATA_DEPTH=8 SCALE_DEPTH=4 SCALES=0 INDICES=0 SHARED=0 SHARED_DEPTH=16
+dv_pnr_tile_UNIT_PARAMS_dv_stream_port_a1 := DATA_DEPTH=8 SCALE_DEPTH=4 SCALES=1 INDICES=0 SHARED=0 SHARED_DEPTH=16
+dv_pnr_tile_UNIT_PARAMS_dv_stream_port_b := DATA_DEPTH=12 SCALE_DEPTH=4 SCALES=1 INDICES=1 SHARED=0 SHARED_DEPTH=32
 $(foreach i,0 1 2 3,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_a$i := dv_stream_lane) \
-  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_a$i := LANE=$i TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=16))
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_a$i := LANE=$i DATA_DEPTH=8 TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=16 SECOND=1))
 $(foreach i,0 1,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_b$i := dv_stream_lane) \
-  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_b$i := LANE=$i TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=32))
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_b$i := LANE=$i DATA_DEPTH=12 TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=32 INDICES=1))
 dv_pnr_tile_UNIT_PARAMS_dv_stream_issue := ROWS=4 COLS=2 TILE_DEPTH=4
 dv_pnr_tile_UNIT_PARAMS_dv_array_reload := ROWS=4 COLS=2 TILE_DEPTH=4 START_DELAY=3
 dv_pnr_tile_UNIT_PARAMS_dv_array_drain := ROWS=4 COLS=2 TILE_DEPTH=4 ROW_DEPTH=8
