@@ -23,8 +23,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold margin in ps
 # Hold is repaired on estimated wires (after the clock tree and after global
 # routing), and the extracted wires of the routed layout take part of the
-# margin back.
-export HOLD_SLACK_MARGIN = 30
+# margin back. The tile repairs to 45 ps, because with 30 ps the write data
+# pins of the macros kept only +17.5 ps at the fast corner.
+export HOLD_SLACK_MARGIN = 45
 
 # Floorplan
 export CORE_UTILIZATION = 40
