@@ -52,7 +52,9 @@ WRITE_IDS = 16
 HOLD_LATENCY = 150
 DRAIN_LATENCY = 300
 DRAIN_STEP = 4
-LATENCIES = range(41)
+# Store errors arrive about 25 cycles sooner against the offer of the next
+# load than load errors against the next store, so their sweep starts later
+LATENCIES = {True: range(41), False: range(25, 66)}
 VEC_ROWS = {True: 47, False: 73}
 VEC_SEM = 1
 MIN_SIDE = 8
@@ -247,14 +249,15 @@ async def dma_error_take(dut):
     # Fill the scratchpad regions that the later descriptors read and must keep
     sweep.setup_job()
     await env.run(ring, model)
-    log.info("scratchpad regions loaded; latencies %d to %d cycles; VEC of %d rows ahead of the later descriptors after a load, %d after a store",
-             LATENCIES[0], LATENCIES[-1], VEC_ROWS[True], VEC_ROWS[False])
+    log.info("scratchpad regions loaded; latencies %d to %d cycles for loads and %d to %d for stores; VEC of %d rows ahead of the later "
+             "descriptors after a load, %d after a store", LATENCIES[True][0], LATENCIES[True][-1], LATENCIES[False][0],
+             LATENCIES[False][-1], VEC_ROWS[True], VEC_ROWS[False])
 
     failures = []
     for failing_load in (True, False):
         kind = "load" if failing_load else "store"
         offsets = []
-        for latency in LATENCIES:
+        for latency in LATENCIES[failing_load]:
             resp = RESP_SLVERR if latency % 2 == 0 else RESP_DECERR
             if failing_load:
                 code = ERR_DMA_RD_SLVERR if resp == RESP_SLVERR else ERR_DMA_RD_DECERR
