@@ -8,10 +8,12 @@ module dv_cmd_fetch
     input logic rst_n,
 
     // Ring registers
-    input logic [ AXI_ADDR_W-1:6] regs_fetch_ring_base,
-    input logic [RING_LOG2_W-1:0] regs_fetch_ring_log2,
-    input logic [ RING_IDX_W-1:0] regs_fetch_tail,
-    input logic [ RING_IDX_W-1:0] regs_fetch_head,
+    input logic [AXI_ADDR_W-1:6] regs_fetch_ring_base,
+    input logic [RING_IDX_W-1:0] regs_fetch_ring_mask,
+    input logic [  RING_IDX_W:0] regs_fetch_ring_entries,
+    input logic [RING_IDX_W-1:0] regs_fetch_tail,
+    input logic [RING_IDX_W-1:0] regs_fetch_head_masked,
+    input logic [   BURST_W-1:0] regs_fetch_head_limit,
 
     // Sequencer control
     input  logic                            job_fetch_flush,
@@ -41,8 +43,6 @@ module dv_cmd_fetch
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = DESC_W / LANES;
   localparam int unsigned META_W = RING_IDX_W + 2;
-  localparam int unsigned BURST_W = $clog2(FETCH_BURST + 1);
-  localparam int unsigned PAGE_BEATS = 64;
 
   logic [RING_IDX_W-1:0] fetch_ptr_q;
   logic [RING_IDX_W-1:0] fetch_rptr_q;
@@ -51,14 +51,10 @@ module dv_cmd_fetch
   dv_axi_ax_t fetch_ar_q;
   logic fetch_ar_carry_q;
 
-  logic [RING_IDX_W-1:0] ring_mask;
-  logic [RING_IDX_W:0] ring_entries;
-  logic [RING_IDX_W-1:0] fetch_avail;
-  logic [RING_IDX_W:0] fetch_to_end;
-  logic [6:0] fetch_to_page;
-  logic [5:0] fetch_page_beat;
   logic [FETCH_CNT_W-1:0] buf_count;
   logic [FETCH_CNT_W:0] fetch_credit;
+  logic [BURST_W-1:0] fetch_beats_head;
+  logic [BURST_W-1:0] fetch_beats_run;
   logic [BURST_W-1:0] fetch_beats;
   logic [BURST_W-1:0] fetch_beats_q;
   logic fetch_flush_q;
@@ -84,35 +80,24 @@ module dv_cmd_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic [META_W-1:0] buf_meta_out;
 
-  // Ring geometry
-  assign ring_entries = (RING_IDX_W + 1)'(1) << regs_fetch_ring_log2;
-  assign ring_mask = RING_IDX_W'(ring_entries - 1'b1);
-  assign fetch_avail = (regs_fetch_tail - fetch_ptr_now) & ring_mask;
-  assign fetch_to_end = ring_entries - {1'b0, fetch_ptr_now};
-  assign fetch_page_beat = regs_fetch_ring_base[11:6] + fetch_ptr_now[5:0];
-  assign fetch_to_page = 7'(PAGE_BEATS) - {1'b0, fetch_page_beat};
+  // Free buffer room
   assign fetch_credit = (FETCH_CNT_W + 1)'(FETCH_DEPTH) - buf_count - fetch_pending_q;
 
-  // Burst length: never past TAIL, the ring end, a 4 KiB page or free buffer room
-  function automatic logic [BURST_W-1:0] dv_cmd_clamp(input logic [RING_IDX_W:0] value);
-    return (value > (RING_IDX_W + 1)'(FETCH_BURST)) ? BURST_W'(FETCH_BURST) : BURST_W'(value);
-  endfunction
-
-  function automatic logic [BURST_W-1:0] dv_cmd_min(input logic [BURST_W-1:0] a,
-                                                    input logic [BURST_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  assign fetch_beats = dv_cmd_min(
-      dv_cmd_min(
-          dv_cmd_clamp({1'b0, fetch_avail}), dv_cmd_clamp(fetch_to_end)
+  // Burst length: the ring limit and free buffer room. The limit from HEAD comes registered
+  // with the ring registers, so the first burst after the hold starts from flops only.
+  assign fetch_beats_head = dv_cmd_burst_min(
+      regs_fetch_head_limit, dv_cmd_burst_clamp((RING_IDX_W + 1)'(fetch_credit))
+  );
+  assign fetch_beats_run = dv_cmd_burst_min(
+      dv_cmd_ring_limit(
+          fetch_ptr_q,
+          regs_fetch_tail,
+          regs_fetch_ring_mask,
+          regs_fetch_ring_entries,
+          regs_fetch_ring_base[11:6]
       ),
-      dv_cmd_min(
-          dv_cmd_clamp(
-              (RING_IDX_W + 1)'(fetch_to_page)
-          ),
-          dv_cmd_clamp(
-              (RING_IDX_W + 1)'(fetch_credit)))
+      dv_cmd_burst_clamp(
+          (RING_IDX_W + 1)'(fetch_credit))
   );
 
   // Hold the fetcher one cycle past the flush. An RWS write that is checked in the last
@@ -131,7 +116,8 @@ module dv_cmd_fetch
 
   // Start from the registers in the first cycle after the hold. The pointer copy misses a
   // write that lands at the end of the hold, and the first AR must issue in this cycle.
-  assign fetch_ptr_now = fetch_hold_q ? (regs_fetch_head & ring_mask) : fetch_ptr_q;
+  assign fetch_ptr_now = fetch_hold_q ? regs_fetch_head_masked : fetch_ptr_q;
+  assign fetch_beats = fetch_hold_q ? fetch_beats_head : fetch_beats_run;
 
   // Register the length; it is stale only in the cycle after an issue, when the AR still
   // waits. It is cleared while held, since the pointer may still take a new HEAD then.
@@ -145,7 +131,7 @@ module dv_cmd_fetch
     end
   end
 
-  assign fetch_beats_now = fetch_hold_q ? fetch_beats : fetch_beats_q;
+  assign fetch_beats_now = fetch_hold_q ? fetch_beats_head : fetch_beats_q;
   assign fetch_issue = !fetch_hold && !fetch_ar_valid_q && (fetch_beats_now != '0);
 
   // Keep the ring base above the index bits, and its increment, in registers. They load
@@ -210,14 +196,14 @@ module dv_cmd_fetch
       fetch_pending_q <= '0;
     end else begin
       if (fetch_issue) begin
-        fetch_ptr_q <= (fetch_ptr_now + RING_IDX_W'(fetch_beats_now)) & ring_mask;
+        fetch_ptr_q <= (fetch_ptr_now + RING_IDX_W'(fetch_beats_now)) & regs_fetch_ring_mask;
       end else if (fetch_hold || fetch_hold_q) begin
-        fetch_ptr_q <= regs_fetch_head & ring_mask;
+        fetch_ptr_q <= regs_fetch_head_masked;
       end
       if (fetch_hold || fetch_hold_q) begin
-        fetch_rptr_q <= regs_fetch_head & ring_mask;
+        fetch_rptr_q <= regs_fetch_head_masked;
       end else if (r_fire) begin
-        fetch_rptr_q <= (fetch_rptr_q + 1'b1) & ring_mask;
+        fetch_rptr_q <= (fetch_rptr_q + 1'b1) & regs_fetch_ring_mask;
       end
       if (fetch_issue || r_fire) begin
         fetch_pending_q <= fetch_pending_q + (fetch_issue ? FETCH_CNT_W'(fetch_beats_now) : '0) -

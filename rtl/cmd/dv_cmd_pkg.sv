@@ -13,6 +13,8 @@ package dv_cmd_pkg;
   localparam int unsigned FETCH_BURST = 8;
   localparam int unsigned FETCH_DEPTH = 16;
   localparam int unsigned FETCH_CNT_W = $clog2(FETCH_DEPTH + 1);
+  localparam int unsigned BURST_W = $clog2(FETCH_BURST + 1);
+  localparam int unsigned PAGE_BEATS = 64;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned INFLIGHT = 8;
   localparam int unsigned QUEUES = 3;
@@ -35,6 +37,38 @@ package dv_cmd_pkg;
   localparam int unsigned INDEX_SLOT = 6;
   localparam int unsigned INDEX_PAIR_SLOT = 3;
   localparam int unsigned INPUT_RANGES = 2;
+
+  // Limit a fetch burst to FETCH_BURST entries
+  function automatic logic [BURST_W-1:0] dv_cmd_burst_clamp(input logic [RING_IDX_W:0] value);
+    return (value > (RING_IDX_W + 1)'(FETCH_BURST)) ? BURST_W'(FETCH_BURST) : BURST_W'(value);
+  endfunction
+
+  function automatic logic [BURST_W-1:0] dv_cmd_burst_min(input logic [BURST_W-1:0] a,
+                                                          input logic [BURST_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Burst length from a ring entry: never past TAIL, the ring end or a 4 KiB page
+  function automatic logic [BURST_W-1:0] dv_cmd_ring_limit(
+      input logic [RING_IDX_W-1:0] ptr, input logic [RING_IDX_W-1:0] tail,
+      input logic [RING_IDX_W-1:0] mask, input logic [RING_IDX_W:0] entries,
+      input logic [5:0] base_beat);
+    logic [RING_IDX_W-1:0] avail;
+    logic [RING_IDX_W:0] to_end;
+    logic [5:0] page_beat;
+    logic [6:0] to_page;
+    avail = (tail - ptr) & mask;
+    to_end = entries - {1'b0, ptr};
+    page_beat = base_beat + ptr[5:0];
+    to_page = 7'(PAGE_BEATS) - {1'b0, page_beat};
+    return dv_cmd_burst_min(
+        dv_cmd_burst_min(
+            dv_cmd_burst_clamp({1'b0, avail}), dv_cmd_burst_clamp(to_end)
+        ),
+        dv_cmd_burst_clamp(
+            (RING_IDX_W + 1)'(to_page))
+    );
+  endfunction
 
   // Bytes of one convolution pixel or tap as read, in whole 32-byte words
   function automatic logic [SLOT_TAIL_W-1:0] dv_cmd_tap_bytes(input logic [11:0] blocks,

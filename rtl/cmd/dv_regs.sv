@@ -43,8 +43,11 @@ module dv_regs
     output logic                          regs_cmd_enable,
     output logic        [ AXI_ADDR_W-1:6] regs_cmd_ring_base,
     output logic        [RING_LOG2_W-1:0] regs_cmd_ring_log2,
-    output logic        [ RING_IDX_W-1:0] regs_cmd_head,
     output logic        [ RING_IDX_W-1:0] regs_cmd_tail,
+    output logic        [ RING_IDX_W-1:0] regs_cmd_ring_mask,
+    output logic        [   RING_IDX_W:0] regs_cmd_ring_entries,
+    output logic        [ RING_IDX_W-1:0] regs_cmd_head_masked,
+    output logic        [    BURST_W-1:0] regs_cmd_head_limit,
     output logic        [           31:0] regs_cmd_watchdog,
     input  logic                          cmd_regs_stopped,
     input  logic                          cmd_regs_job_active,
@@ -121,6 +124,10 @@ module dv_regs
   logic [RING_LOG2_W-1:0] ring_log2_q;
   logic [RING_IDX_W-1:0] head_q;
   logic [RING_IDX_W-1:0] tail_q;
+  logic [RING_IDX_W-1:0] ring_mask_q;
+  logic [RING_IDX_W:0] ring_entries_q;
+  logic [RING_IDX_W-1:0] head_masked_q;
+  logic [BURST_W-1:0] head_limit_q;
   dv_cmd_irq_t irq_status_q;
   dv_cmd_irq_t irq_enable_q;
   logic [31:0] watchdog_q;
@@ -149,6 +156,19 @@ module dv_regs
   logic rd_known;
   logic [REG_DATA_W-1:0] rd_data;
   logic [RING_LOG2_W-1:0] wr_log2;
+  logic ring_log2_write;
+  logic base_lo_write;
+  logic tail_write;
+  logic head_reg_write;
+  logic head_write;
+  logic [RING_LOG2_W-1:0] ring_log2_next;
+  logic [RING_IDX_W-1:0] head_next;
+  logic [RING_IDX_W:0] ring_entries_next;
+  logic [RING_IDX_W-1:0] ring_mask_next;
+  logic [31:6] ring_base_lo_next;
+  logic [RING_IDX_W-1:0] tail_next;
+  logic [RING_IDX_W-1:0] head_masked_next;
+  logic [BURST_W-1:0] head_limit_next;
   logic [REG_ADDR_W-1:0] rd_addr;
 
   // Hold ready low in reset; the reset input is the synchronized one
@@ -251,6 +271,40 @@ module dv_regs
     return (new_value & mask) | (old_value & ~mask);
   endfunction
 
+  // Next ring registers
+  assign base_lo_write = wr_fire && wr_ok && (aw_addr_q == REG_RING_BASE_LO);
+  assign tail_write = wr_fire && wr_ok && (aw_addr_q == REG_TAIL);
+  assign ring_log2_write = wr_fire && wr_ok && (aw_addr_q == REG_RING_LOG2);
+  assign head_reg_write = wr_fire && wr_ok && (aw_addr_q == REG_HEAD);
+  assign head_write = cmd_regs_head_valid || head_reg_write;
+  assign ring_log2_next = ring_log2_write ? wr_log2 : ring_log2_q;
+  always_comb begin
+    head_next = head_q;
+    if (cmd_regs_head_valid) begin
+      head_next = cmd_regs_head;
+    end else if (head_reg_write) begin
+      head_next = RING_IDX_W'(dv_regs_merge(32'(head_q), w_data_q, wr_mask));
+    end
+  end
+
+  assign ring_base_lo_next = base_lo_write ? dv_regs_merge(
+      {ring_base_q[31:6], 6'd0}, w_data_q, wr_mask
+  ) [31:6] : ring_base_q[31:6];
+  assign tail_next = tail_write ? RING_IDX_W'(dv_regs_merge(
+      32'(tail_q), w_data_q, wr_mask
+  )) : tail_q;
+
+  // Decode the ring size as it is written. The fetcher's burst length starts from these
+  // registers, because a shift by RING_LOG2 in front of it does not meet the clock.
+  assign ring_entries_next = (RING_IDX_W + 1)'(1) << ring_log2_next;
+  assign ring_mask_next = RING_IDX_W'(ring_entries_next - 1'b1);
+  assign head_masked_next = head_next & ring_mask_next;
+
+  // Size the first fetch burst from HEAD on every ring register change, for the same reason
+  assign head_limit_next = dv_cmd_ring_limit(
+      head_masked_next, tail_next, ring_mask_next, ring_entries_next, ring_base_lo_next[11:6]
+  );
+
   // Control, ring and interrupt registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,7 +312,11 @@ module dv_regs
       status_halted_q <= 1'b0;
       ring_base_q <= '0;
       ring_log2_q <= '0;
+      ring_entries_q <= (RING_IDX_W + 1)'(1);
+      ring_mask_q <= '0;
       head_q <= '0;
+      head_masked_q <= '0;
+      head_limit_q <= '0;
       tail_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
@@ -277,22 +335,28 @@ module dv_regs
       end
 
       // Ring registers
-      if (wr_fire && wr_ok && (aw_addr_q == REG_RING_BASE_LO)) begin
-        ring_base_q[31:6] <= dv_regs_merge({ring_base_q[31:6], 6'd0}, w_data_q, wr_mask) [31:6];
+      if (base_lo_write) begin
+        ring_base_q[31:6] <= ring_base_lo_next;
       end
       if (wr_fire && wr_ok && (aw_addr_q == REG_RING_BASE_HI)) begin
         ring_base_q[63:32] <= dv_regs_merge(ring_base_q[63:32], w_data_q, wr_mask);
       end
-      if (wr_fire && wr_ok && (aw_addr_q == REG_RING_LOG2)) begin
-        ring_log2_q <= wr_log2;
+      if (ring_log2_write) begin
+        ring_log2_q <= ring_log2_next;
+        ring_entries_q <= ring_entries_next;
+        ring_mask_q <= ring_mask_next;
       end
-      if (cmd_regs_head_valid) begin
-        head_q <= cmd_regs_head;
-      end else if (wr_fire && wr_ok && (aw_addr_q == REG_HEAD)) begin
-        head_q <= RING_IDX_W'(dv_regs_merge(32'(head_q), w_data_q, wr_mask));
+      if (head_write) begin
+        head_q <= head_next;
       end
-      if (wr_fire && wr_ok && (aw_addr_q == REG_TAIL)) begin
-        tail_q <= RING_IDX_W'(dv_regs_merge(32'(tail_q), w_data_q, wr_mask));
+      if (ring_log2_write || head_write) begin
+        head_masked_q <= head_masked_next;
+      end
+      if (tail_write) begin
+        tail_q <= tail_next;
+      end
+      if (ring_log2_write || head_write || tail_write || base_lo_write) begin
+        head_limit_q <= head_limit_next;
       end
       if (wr_fire && wr_ok && (aw_addr_q == REG_WATCHDOG)) begin
         watchdog_q <= dv_regs_merge(watchdog_q, w_data_q, wr_mask);
@@ -445,8 +509,11 @@ module dv_regs
   assign regs_cmd_enable = ctrl_enable_q;
   assign regs_cmd_ring_base = ring_base_q;
   assign regs_cmd_ring_log2 = ring_log2_q;
-  assign regs_cmd_head = head_q;
   assign regs_cmd_tail = tail_q;
+  assign regs_cmd_ring_mask = ring_mask_q;
+  assign regs_cmd_ring_entries = ring_entries_q;
+  assign regs_cmd_head_masked = head_masked_q;
+  assign regs_cmd_head_limit = head_limit_q;
   assign regs_cmd_watchdog = watchdog_q;
 
 endmodule

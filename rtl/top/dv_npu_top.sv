@@ -30,6 +30,7 @@ module dv_npu_top
   import dv_pkg::dv_spm_rsp_t;
   import dv_cmd_pkg::RING_IDX_W;
   import dv_cmd_pkg::RING_LOG2_W;
+  import dv_cmd_pkg::BURST_W;
   import dv_cmd_pkg::RETIRE_W;
   import dv_cmd_pkg::dv_cmd_irq_t;
   import dv_cmd_pkg::dv_cmd_err_t;
@@ -115,8 +116,11 @@ module dv_npu_top
   logic regs_cmd_enable;
   logic [AXI_ADDR_W-1:6] regs_cmd_ring_base;
   logic [RING_LOG2_W-1:0] regs_cmd_ring_log2;
-  logic [RING_IDX_W-1:0] regs_cmd_head;
   logic [RING_IDX_W-1:0] regs_cmd_tail;
+  logic [RING_IDX_W-1:0] regs_cmd_ring_mask;
+  logic [RING_IDX_W:0] regs_cmd_ring_entries;
+  logic [RING_IDX_W-1:0] regs_cmd_head_masked;
+  logic [BURST_W-1:0] regs_cmd_head_limit;
   logic [31:0] regs_cmd_watchdog;
   logic cmd_regs_stopped;
   logic cmd_regs_job_active;
@@ -305,8 +309,11 @@ module dv_npu_top
       .regs_cmd_enable(regs_cmd_enable),
       .regs_cmd_ring_base(regs_cmd_ring_base),
       .regs_cmd_ring_log2(regs_cmd_ring_log2),
-      .regs_cmd_head(regs_cmd_head),
       .regs_cmd_tail(regs_cmd_tail),
+      .regs_cmd_ring_mask(regs_cmd_ring_mask),
+      .regs_cmd_ring_entries(regs_cmd_ring_entries),
+      .regs_cmd_head_masked(regs_cmd_head_masked),
+      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
@@ -336,8 +343,11 @@ module dv_npu_top
       .regs_cmd_enable(regs_cmd_enable),
       .regs_cmd_ring_base(regs_cmd_ring_base),
       .regs_cmd_ring_log2(regs_cmd_ring_log2),
-      .regs_cmd_head(regs_cmd_head),
       .regs_cmd_tail(regs_cmd_tail),
+      .regs_cmd_ring_mask(regs_cmd_ring_mask),
+      .regs_cmd_ring_entries(regs_cmd_ring_entries),
+      .regs_cmd_head_masked(regs_cmd_head_masked),
+      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),

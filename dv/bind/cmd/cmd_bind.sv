@@ -92,5 +92,13 @@ bind dv_regs dv_regs_checker u_dv_regs_checker (
     .wr_bad_value(wr_bad_value),
     .rd_fire(rd_fire),
     .rd_addr(rd_addr),
-    .cmd_regs_stopped(cmd_regs_stopped)
+    .cmd_regs_stopped(cmd_regs_stopped),
+    .ring_log2_q(ring_log2_q),
+    .head_q(head_q),
+    .ring_mask_q(ring_mask_q),
+    .ring_entries_q(ring_entries_q),
+    .head_masked_q(head_masked_q),
+    .tail_q(tail_q),
+    .ring_base_q(ring_base_q),
+    .head_limit_q(head_limit_q)
 );

@@ -87,8 +87,11 @@ module dv_cmd_tb
   logic regs_cmd_enable;
   logic [AXI_ADDR_W-1:6] regs_cmd_ring_base;
   logic [RING_LOG2_W-1:0] regs_cmd_ring_log2;
-  logic [RING_IDX_W-1:0] regs_cmd_head;
   logic [RING_IDX_W-1:0] regs_cmd_tail;
+  logic [RING_IDX_W-1:0] regs_cmd_ring_mask;
+  logic [RING_IDX_W:0] regs_cmd_ring_entries;
+  logic [RING_IDX_W-1:0] regs_cmd_head_masked;
+  logic [BURST_W-1:0] regs_cmd_head_limit;
   logic [31:0] regs_cmd_watchdog;
   logic cmd_regs_stopped;
   logic cmd_regs_job_active;
@@ -146,8 +149,11 @@ module dv_cmd_tb
       .regs_cmd_enable(regs_cmd_enable),
       .regs_cmd_ring_base(regs_cmd_ring_base),
       .regs_cmd_ring_log2(regs_cmd_ring_log2),
-      .regs_cmd_head(regs_cmd_head),
       .regs_cmd_tail(regs_cmd_tail),
+      .regs_cmd_ring_mask(regs_cmd_ring_mask),
+      .regs_cmd_ring_entries(regs_cmd_ring_entries),
+      .regs_cmd_head_masked(regs_cmd_head_masked),
+      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
@@ -174,8 +180,11 @@ module dv_cmd_tb
       .regs_cmd_enable(regs_cmd_enable),
       .regs_cmd_ring_base(regs_cmd_ring_base),
       .regs_cmd_ring_log2(regs_cmd_ring_log2),
-      .regs_cmd_head(regs_cmd_head),
       .regs_cmd_tail(regs_cmd_tail),
+      .regs_cmd_ring_mask(regs_cmd_ring_mask),
+      .regs_cmd_ring_entries(regs_cmd_ring_entries),
+      .regs_cmd_head_masked(regs_cmd_head_masked),
+      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
