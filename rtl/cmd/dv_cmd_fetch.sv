@@ -51,6 +51,10 @@ module dv_cmd_fetch
   dv_axi_ax_t fetch_ar_q;
   logic fetch_ar_carry_q;
 
+  logic [RING_IDX_W-1:0] fetch_avail;
+  logic [RING_IDX_W:0] fetch_to_end;
+  logic [6:0] fetch_to_page;
+  logic [5:0] fetch_page_beat;
   logic [FETCH_CNT_W-1:0] buf_count;
   logic [FETCH_CNT_W:0] fetch_credit;
   logic [BURST_W-1:0] fetch_beats_head;
@@ -83,21 +87,27 @@ module dv_cmd_fetch
   // Free buffer room
   assign fetch_credit = (FETCH_CNT_W + 1)'(FETCH_DEPTH) - buf_count - fetch_pending_q;
 
+  // Ring limit from the pointer
+  assign fetch_avail = (regs_fetch_tail - fetch_ptr_q) & regs_fetch_ring_mask;
+  assign fetch_to_end = regs_fetch_ring_entries - {1'b0, fetch_ptr_q};
+  assign fetch_page_beat = regs_fetch_ring_base[11:6] + fetch_ptr_q[5:0];
+  assign fetch_to_page = 7'(PAGE_BEATS) - {1'b0, fetch_page_beat};
+
   // Burst length: the ring limit and free buffer room. The limit from HEAD comes registered
   // with the ring registers, so the first burst after the hold starts from flops only.
   assign fetch_beats_head = dv_cmd_burst_min(
       regs_fetch_head_limit, dv_cmd_burst_clamp((RING_IDX_W + 1)'(fetch_credit))
   );
   assign fetch_beats_run = dv_cmd_burst_min(
-      dv_cmd_ring_limit(
-          fetch_ptr_q,
-          regs_fetch_tail,
-          regs_fetch_ring_mask,
-          regs_fetch_ring_entries,
-          regs_fetch_ring_base[11:6]
+      dv_cmd_burst_min(
+          dv_cmd_burst_clamp({1'b0, fetch_avail}), dv_cmd_burst_clamp(fetch_to_end)
       ),
-      dv_cmd_burst_clamp(
-          (RING_IDX_W + 1)'(fetch_credit))
+      dv_cmd_burst_min(
+          dv_cmd_burst_clamp(
+              (RING_IDX_W + 1)'(fetch_to_page)
+          ),
+          dv_cmd_burst_clamp(
+              (RING_IDX_W + 1)'(fetch_credit)))
   );
 
   // Hold the fetcher one cycle past the flush. An RWS write that is checked in the last
