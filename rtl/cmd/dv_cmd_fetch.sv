@@ -13,7 +13,6 @@ module dv_cmd_fetch
     input logic [  RING_IDX_W:0] regs_fetch_ring_entries,
     input logic [RING_IDX_W-1:0] regs_fetch_tail,
     input logic [RING_IDX_W-1:0] regs_fetch_head_masked,
-    input logic [   BURST_W-1:0] regs_fetch_head_limit,
 
     // Sequencer control
     input  logic                            job_fetch_flush,
@@ -93,10 +92,18 @@ module dv_cmd_fetch
   assign fetch_page_beat = regs_fetch_ring_base[11:6] + fetch_ptr_q[5:0];
   assign fetch_to_page = 7'(PAGE_BEATS) - {1'b0, fetch_page_beat};
 
-  // Burst length: the ring limit and free buffer room. The limit from HEAD comes registered
-  // with the ring registers, so the first burst after the hold starts from flops only.
+  // Burst length: the ring limit and free buffer room. The first burst after the hold is sized
+  // from HEAD in parallel, from the decoded ring registers, and picked late.
   assign fetch_beats_head = dv_cmd_burst_min(
-      regs_fetch_head_limit, dv_cmd_burst_clamp((RING_IDX_W + 1)'(fetch_credit))
+      dv_cmd_ring_limit(
+          regs_fetch_head_masked,
+          regs_fetch_tail,
+          regs_fetch_ring_mask,
+          regs_fetch_ring_entries,
+          regs_fetch_ring_base[11:6]
+      ),
+      dv_cmd_burst_clamp(
+          (RING_IDX_W + 1)'(fetch_credit))
   );
   assign fetch_beats_run = dv_cmd_burst_min(
       dv_cmd_burst_min(

@@ -47,7 +47,6 @@ module dv_regs
     output logic        [ RING_IDX_W-1:0] regs_cmd_ring_mask,
     output logic        [   RING_IDX_W:0] regs_cmd_ring_entries,
     output logic        [ RING_IDX_W-1:0] regs_cmd_head_masked,
-    output logic        [    BURST_W-1:0] regs_cmd_head_limit,
     output logic        [           31:0] regs_cmd_watchdog,
     input  logic                          cmd_regs_stopped,
     input  logic                          cmd_regs_job_active,
@@ -127,7 +126,6 @@ module dv_regs
   logic [RING_IDX_W-1:0] ring_mask_q;
   logic [RING_IDX_W:0] ring_entries_q;
   logic [RING_IDX_W-1:0] head_masked_q;
-  logic [BURST_W-1:0] head_limit_q;
   dv_cmd_irq_t irq_status_q;
   dv_cmd_irq_t irq_enable_q;
   logic [31:0] watchdog_q;
@@ -168,7 +166,6 @@ module dv_regs
   logic [31:6] ring_base_lo_next;
   logic [RING_IDX_W-1:0] tail_next;
   logic [RING_IDX_W-1:0] head_masked_next;
-  logic [BURST_W-1:0] head_limit_next;
   logic [REG_ADDR_W-1:0] rd_addr;
 
   // Hold ready low in reset; the reset input is the synchronized one
@@ -300,11 +297,6 @@ module dv_regs
   assign ring_mask_next = RING_IDX_W'(ring_entries_next - 1'b1);
   assign head_masked_next = head_next & ring_mask_next;
 
-  // Size the first fetch burst from HEAD on every ring register change, for the same reason
-  assign head_limit_next = dv_cmd_ring_limit(
-      head_masked_next, tail_next, ring_mask_next, ring_entries_next, ring_base_lo_next[11:6]
-  );
-
   // Control, ring and interrupt registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,7 +308,6 @@ module dv_regs
       ring_mask_q <= '0;
       head_q <= '0;
       head_masked_q <= '0;
-      head_limit_q <= '0;
       tail_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
@@ -354,9 +345,6 @@ module dv_regs
       end
       if (tail_write) begin
         tail_q <= tail_next;
-      end
-      if (ring_log2_write || head_write || tail_write || base_lo_write) begin
-        head_limit_q <= head_limit_next;
       end
       if (wr_fire && wr_ok && (aw_addr_q == REG_WATCHDOG)) begin
         watchdog_q <= dv_regs_merge(watchdog_q, w_data_q, wr_mask);
@@ -513,7 +501,6 @@ module dv_regs
   assign regs_cmd_ring_mask = ring_mask_q;
   assign regs_cmd_ring_entries = ring_entries_q;
   assign regs_cmd_head_masked = head_masked_q;
-  assign regs_cmd_head_limit = head_limit_q;
   assign regs_cmd_watchdog = watchdog_q;
 
 endmodule

@@ -30,7 +30,6 @@ module dv_npu_top
   import dv_pkg::dv_spm_rsp_t;
   import dv_cmd_pkg::RING_IDX_W;
   import dv_cmd_pkg::RING_LOG2_W;
-  import dv_cmd_pkg::BURST_W;
   import dv_cmd_pkg::RETIRE_W;
   import dv_cmd_pkg::dv_cmd_irq_t;
   import dv_cmd_pkg::dv_cmd_err_t;
@@ -120,7 +119,6 @@ module dv_npu_top
   logic [RING_IDX_W-1:0] regs_cmd_ring_mask;
   logic [RING_IDX_W:0] regs_cmd_ring_entries;
   logic [RING_IDX_W-1:0] regs_cmd_head_masked;
-  logic [BURST_W-1:0] regs_cmd_head_limit;
   logic [31:0] regs_cmd_watchdog;
   logic cmd_regs_stopped;
   logic cmd_regs_job_active;
@@ -313,7 +311,6 @@ module dv_npu_top
       .regs_cmd_ring_mask(regs_cmd_ring_mask),
       .regs_cmd_ring_entries(regs_cmd_ring_entries),
       .regs_cmd_head_masked(regs_cmd_head_masked),
-      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
@@ -347,7 +344,6 @@ module dv_npu_top
       .regs_cmd_ring_mask(regs_cmd_ring_mask),
       .regs_cmd_ring_entries(regs_cmd_ring_entries),
       .regs_cmd_head_masked(regs_cmd_head_masked),
-      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),

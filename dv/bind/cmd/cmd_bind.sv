@@ -97,8 +97,5 @@ bind dv_regs dv_regs_checker u_dv_regs_checker (
     .head_q(head_q),
     .ring_mask_q(ring_mask_q),
     .ring_entries_q(ring_entries_q),
-    .head_masked_q(head_masked_q),
-    .tail_q(tail_q),
-    .ring_base_q(ring_base_q),
-    .head_limit_q(head_limit_q)
+    .head_masked_q(head_masked_q)
 );

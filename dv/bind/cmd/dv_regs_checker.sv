@@ -27,10 +27,7 @@ module dv_regs_checker
     input logic [ RING_IDX_W-1:0] head_q,
     input logic [ RING_IDX_W-1:0] ring_mask_q,
     input logic [   RING_IDX_W:0] ring_entries_q,
-    input logic [ RING_IDX_W-1:0] head_masked_q,
-    input logic [ RING_IDX_W-1:0] tail_q,
-    input logic [ AXI_ADDR_W-1:6] ring_base_q,
-    input logic [    BURST_W-1:0] head_limit_q
+    input logic [ RING_IDX_W-1:0] head_masked_q
 );
 
   localparam logic [REG_ADDR_W-1:0] REG_STATUS = 12'h00C;
@@ -84,30 +81,6 @@ module dv_regs_checker
       ring_entries_q == ((RING_IDX_W + 1)'(1) << ring_log2_q) &&
       ring_mask_q == RING_IDX_W'(((RING_IDX_W + 1)'(1) << ring_log2_q) - 1'b1) &&
       head_masked_q == (head_q & ring_mask_q));
-
-  // Keep the first burst limit equal to the entries from HEAD to TAIL, the ring end and the
-  // page end, at most FETCH_BURST
-  int unsigned ring_entries;
-  int unsigned head_index;
-  int unsigned limit_avail;
-  int unsigned limit_end;
-  int unsigned limit_page;
-  int unsigned limit_expected;
-
-  always_comb begin
-    ring_entries = 1 << ring_log2_q;
-    head_index = int'(head_q) % ring_entries;
-    limit_avail = (int'(tail_q) - head_index + ring_entries) % ring_entries;
-    limit_end = ring_entries - head_index;
-    limit_page = PAGE_BEATS - ((int'(ring_base_q[11:6]) + head_index) % PAGE_BEATS);
-    limit_expected = FETCH_BURST;
-    if (limit_avail < limit_expected) limit_expected = limit_avail;
-    if (limit_end < limit_expected) limit_expected = limit_end;
-    if (limit_page < limit_expected) limit_expected = limit_page;
-  end
-
-  a_head_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(head_limit_q) == limit_expected);
 
   // Accept nothing and answer nothing in reset; a random start state settles at the first edge
   a_reset_quiet :

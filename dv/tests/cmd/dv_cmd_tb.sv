@@ -91,7 +91,6 @@ module dv_cmd_tb
   logic [RING_IDX_W-1:0] regs_cmd_ring_mask;
   logic [RING_IDX_W:0] regs_cmd_ring_entries;
   logic [RING_IDX_W-1:0] regs_cmd_head_masked;
-  logic [BURST_W-1:0] regs_cmd_head_limit;
   logic [31:0] regs_cmd_watchdog;
   logic cmd_regs_stopped;
   logic cmd_regs_job_active;
@@ -153,7 +152,6 @@ module dv_cmd_tb
       .regs_cmd_ring_mask(regs_cmd_ring_mask),
       .regs_cmd_ring_entries(regs_cmd_ring_entries),
       .regs_cmd_head_masked(regs_cmd_head_masked),
-      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
@@ -184,7 +182,6 @@ module dv_cmd_tb
       .regs_cmd_ring_mask(regs_cmd_ring_mask),
       .regs_cmd_ring_entries(regs_cmd_ring_entries),
       .regs_cmd_head_masked(regs_cmd_head_masked),
-      .regs_cmd_head_limit(regs_cmd_head_limit),
       .regs_cmd_watchdog(regs_cmd_watchdog),
       .cmd_regs_stopped(cmd_regs_stopped),
       .cmd_regs_job_active(cmd_regs_job_active),
