@@ -550,10 +550,10 @@ of the tile after next into each row as soon as the drain has read that row,
 so the reload does not add to the drain time.
 
 The reload and the drain each have two scratchpad ports in the engine
-class. Each sends a tile's rows in row order, one row per cycle, to the
-first of its two ports that can take a request, so a row that waits for
-its bank holds back only its own port and the rows behind it go out on
-the other. The rows can therefore complete in any order. The reload keeps
+class. Each sends a tile's rows in row order, one row per cycle, to its
+two ports in turn, starting with the first port after reset. When the port
+whose turn it is holds a request that waits for its bank, the row goes to
+the other port, so a waiting row holds back only its own port. The rows can therefore complete in any order. The reload keeps
 eight rows in flight in numbered slots and writes them into the PEs in row
 order. The drain counts the commits of each port on its own, and a
 descriptor retires only when both ports have committed its writes. No two
