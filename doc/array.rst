@@ -4,7 +4,8 @@ Array
 The array engine runs the array queue: GEMM, CONV and DWCONV. It is an
 output-stationary grid of ``ROWS`` by ``COLS`` PEs
 (16 by 8) fed by 16 A operand lanes and 8 B operand lanes. Each lane has its
-own scratchpad port, address generator and FIFO. The engine computes one
+own address generator and FIFOs. A B lane reads through one scratchpad port
+and an A lane through two (see `Lane ports`_). The engine computes one
 output tile of 16 rows by 8 columns at a time and runs the whole K loop for
 it before the tile is drained to the scratchpad. While one tile accumulates
 in a PE's active buffer, the previous tile is drained from the other buffer
@@ -18,6 +19,9 @@ row by row with K contiguous. Row ``m`` of A starts at ``a_addr + m *
 a_pitch`` and row ``n`` of B at ``b_addr + n * b_pitch``. A row of an MX
 operand is a run of ``ceil(K / 32)`` blocks of 32 elements, packed without
 gaps, so block ``j`` of a row starts at byte ``j * block_bytes`` of the row.
+With ``sparse`` set, the elements of B are stored compressed as `Sparsity`_
+specifies, and the rules of this section apply to A and to the scales of
+both operands.
 
 ======================= ============== ============= ====================
 Format                  Element bits   Block bytes   Scale
@@ -52,6 +56,66 @@ the bytes read per row are ``32 * ceil(ceil(K / 32) * block_bytes / 32)``
 (for BF16, ``32 * ceil(8 * ceil(K / 4) / 32)``). Bytes read that hold no
 element are ignored.
 
+Lane ports
+~~~~~~~~~~
+
+An A lane reads through two scratchpad ports. It splits the words of each
+row between them by their position in the row: the words at even positions,
+counting the first word read as 0, go to its first port, and the words at
+odd positions and every scale word go to its second port. Each port keeps
+its own FIFO of 8 words, and the lane takes the words of a row alternately
+from the two FIFOs, so the blocks leave the lane in row order. The ports
+issue independently, so a stall on one port holds back only that port's
+reads until its FIFO is full. A B lane reads its words and scales through
+its one port, with a FIFO of 12 words, and for a sparse descriptor also its
+index words, with a FIFO of 4.
+
+Sparse operands
+~~~~~~~~~~~~~~~
+
+With ``sparse`` set, a GEMM or CONV reads its B operand in the compressed
+2:4 layout, while A is read as for a dense descriptor. Each sparse K-step
+carries the A elements of the dense K-steps it replaces (two, or one for
+E2M1 x E2M1), and the issue stage marks it with ``sparse`` in the step's
+control. An A row also carries
+one flag per position of the step, which the issue stage sets where the
+element is a NaN or an Inf (an E5M2 exponent of all ones, or an E4M3
+magnitude of ``0x7F``). The other formats have no such elements and their
+flags are 0, as are the flags and ``elems_hi`` of every dense step.
+
+============================== ======== ========================== ====================
+Format pair                    K-steps  A row per K-step           B column per K-step
+                               per
+                               block
+============================== ======== ========================== ====================
+Two MX floating-point formats  1        The block's elements 0 to  The block's 16 stored
+                                        15 in ``elems``, 16 to 31  values and its 32
+                                        in ``elems_hi``            index bits
+E2M1 x E2M1                    1        The block's 32 elements    The same
+                                        in ``elems``
+MXINT8 x MXINT8                4        Elements ``8s`` to         Stored values ``4s``
+                                        ``8s + 3`` in ``elems``,   to ``4s + 3`` and
+                                        ``8s + 4`` to ``8s + 7``   their index bits, in
+                                        in ``elems_hi``            bits 7 to 0
+============================== ======== ========================== ====================
+
+Here ``s`` is the K-step within the block. The stored values take the
+places of the first values of a dense B K-step of the same pair.
+
+A B lane reads three streams through its one port: the stored values, the
+index words and the scales. The lane reads a compressed row from its first
+word to the word that holds the last byte of its last block, and the index
+row of column ``n`` from ``idx_addr + n * idx_pitch`` in ``ceil(blocks /
+8)`` words. Scale reads go first, then index reads, then value reads, and
+the scale and index words of a later tile wait for cycles without a value
+read. In a sparse CONV the B lanes read the whole compressed weight row of
+a tile as one run of ``taps * ceil(C / 32)`` blocks, while the A lanes still
+read one input pixel per tap.
+
+A stored value whose position is at or past ``K``, or at or past ``C`` in
+the last block of a CONV tap, is replaced by zero before it reaches the
+PEs, whatever the scratchpad holds. The index bits are passed on as stored.
+
 Transposed operands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -72,7 +136,7 @@ elements are read and ignored.
 A transposed operand does not pass through the lanes. Each side has a
 transpose stage, which only the training build contains. The A stage has
 one reader per A lane, and reader ``r`` reads the stored rows ``k`` with ``k
-mod 16 = r`` through the scratchpad port of lane ``r``. A lane lends its port
+mod 16 = r`` through the first scratchpad port of lane ``r``. A lane lends that port
 whenever it has no read of its own, and during a transposed tile it has
 none. The B stage works the same way with 8 readers on the B lanes' ports.
 One stored row gives one word per tile: for the stripe of A that starts at
@@ -230,17 +294,34 @@ Error             Rule that fails
 ``ERR_FORMAT``    A format code is 7 or above; MXINT8 is paired with
                   anything but MXINT8; BF16 is paired with anything but
                   BF16; ``trans_a`` is set and ``fmt_a`` is not BF16, or
-                  ``trans_b`` is set and ``fmt_b`` is not BF16
+                  ``trans_b`` is set and ``fmt_b`` is not BF16; ``sparse``
+                  is set and either format is BF16 or ``trans_a`` or
+                  ``trans_b`` is set
 ``ERR_FIELD``     ``m``, ``n`` or ``k`` is 0; ``panel`` is 0; ``M`` is
-                  above 1 and ``out_pitch`` is below ``4 * N``; a byte read
+                  above 1 and ``out_pitch`` is below ``4 * N``; ``sparse``
+                  is set, ``N`` is above 1 and ``b_pitch`` is below the
+                  compressed row, ``ceil(K / 32) * cb``; a byte read
                   or written in the scratchpad (the rows of A and B as
-                  read, the scale bytes, and C) lies at or above the
-                  scratchpad size; for ``out_kind`` 1, the last byte of C
-                  lies at or above 2^64
+                  read, the scale bytes, the index rows when ``sparse`` is
+                  set, and C) lies at or above the scratchpad size; for
+                  ``out_kind`` 1, the last byte of C lies at or above 2^64
 ``ERR_ALIGN``     ``a_addr``, ``b_addr``, ``out_addr``, ``a_pitch``,
-                  ``b_pitch`` or ``out_pitch`` is not a multiple of 32, or
-                  ``out_kind`` is 1 and ``out_mem_addr`` is not
+                  ``b_pitch`` or ``out_pitch`` is not a multiple of 32;
+                  ``out_kind`` is 1 and ``out_mem_addr`` is not;
+                  ``sparse`` is set and ``idx_addr`` or ``idx_pitch`` is
+                  not
 ================= ========================================================
+
+Here ``cb`` is the compressed block size of `Compressed B rows`_. A
+transposed operand must be BF16, so a sparse descriptor with ``trans_a`` or
+``trans_b`` set also breaks the BF16 rule. Its code is ``ERR_TRAINING`` in
+the inference build and ``ERR_FORMAT`` in the training build.
+
+With ``sparse`` set, the rows of B as read are the compressed rows, from
+``b_addr`` to ``b_addr + (N - 1) * b_pitch + 32 * ceil(ceil(K / 32) * cb /
+32) - 1``. The index rows are the ``4 * ceil(K / 32)`` bytes at ``idx_addr
++ n * idx_pitch`` for every row ``n`` of B, so the index range runs from
+``idx_addr`` to ``idx_addr + (N - 1) * idx_pitch + 4 * ceil(K / 32) - 1``.
 
 The formats MXFP8 E5M2 and E4M3, MXFP6 E3M2 and E2M3, and MXFP4 E2M1 can be
 paired in any combination, including mixed ones such as E4M3 against E2M3.
@@ -261,9 +342,10 @@ row that covers them.
 
 The GEMM footprint that the command processor compares is the union of the
 A and B rows as read (for a transposed operand, the range above), both
-scale ranges and, for ``acc=load``, the C range in the scratchpad on the
-read side, and the C range on the write side, in the scratchpad or, for
-``out_kind`` 1, in system memory. Each range runs from the first byte of
+scale ranges, the index range when ``sparse`` is set and, for
+``acc=load``, the C range in the scratchpad on the read side, and the C
+range on the write side, in the scratchpad or, for ``out_kind`` 1, in
+system memory. Each range runs from the first byte of
 the first row to the last byte of the last row.
 
 Tile walk
@@ -351,19 +433,24 @@ Error             Rule that fails
 ``ERR_RESERVED``  A reserved field is not 0
 ``ERR_TRAINING``  ``out_kind`` is 1, or either format is BF16, in the
                   inference build
-``ERR_FORMAT``    The format pair is refused, as for GEMM
+``ERR_FORMAT``    The format pair is refused, as for GEMM, or ``sparse``
+                  is set and either format is BF16
 ``ERR_FIELD``     ``stride_m1`` is above 3; ``kernel_h_m1`` or
                   ``kernel_w_m1`` is 7; ``c_in``, ``c_out``, ``in_h``,
                   ``in_w``, ``out_h`` or ``out_w`` is 0; a DWCONV's
-                  ``c_out`` differs from ``c_in``; there is more than one
-                  output pixel and ``out_pitch`` is below 4 times the
-                  output channels; a byte read or written in the
-                  scratchpad lies at or above the scratchpad size; for
-                  ``out_kind`` 1, the last byte of the output lies at or
-                  above 2^64
+                  ``c_out`` differs from ``c_in``; a DWCONV has ``sparse``
+                  set; there is more than one output pixel and
+                  ``out_pitch`` is below 4 times the output channels;
+                  ``sparse`` is set, ``c_out`` is above 1 and ``w_pitch``
+                  is below the compressed row, ``taps * ceil(C / 32) *
+                  cb``; a byte read or written in the scratchpad lies at or
+                  above the scratchpad size; for ``out_kind`` 1, the last
+                  byte of the output lies at or above 2^64
 ``ERR_ALIGN``     ``ifm_addr``, ``w_addr``, ``out_addr``, ``pixel_pitch``,
-                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32, or
-                  ``out_kind`` is 1 and ``out_mem_addr`` is not
+                  ``w_pitch`` or ``out_pitch`` is not a multiple of 32;
+                  ``out_kind`` is 1 and ``out_mem_addr`` is not;
+                  ``sparse`` is set and ``idx_addr`` or ``idx_pitch`` is
+                  not
 ================= ========================================================
 
 The scratchpad rule of ``ERR_FIELD`` counts the input pixels that some
@@ -390,6 +477,11 @@ CONV weight scales   ``w_scale_addr + (c_out - 1) * w_scale_pitch + taps *
 DWCONV weights       ``w_addr + (taps - 1) * w_pitch + tap_bytes - 1``
 DWCONV weight scales ``w_scale_addr + (taps - 1) * w_scale_pitch + ceil(C /
                      32) - 1`` (not read for BF16)
+Sparse CONV weights  ``w_addr + (c_out - 1) * w_pitch + 32 * ceil(taps *
+                     ceil(C / 32) * cb / 32) - 1``, in place of the CONV
+                     weights
+Indices (sparse)     ``idx_addr + (c_out - 1) * idx_pitch + 4 * taps *
+                     ceil(C / 32) - 1``
 Results              ``out_addr + (out_h * out_w - 1) * out_pitch + 4 * K - 1``
 ==================== ==========================================================
 
@@ -423,7 +515,13 @@ MXINT8 x MXINT8                4         8            512
 Two MX floating-point formats  16        2            2,048
 E2M1 x E2M1                    32        1            4,096
 BF16 x BF16 (training)         4         1 (4 elem.)  512
+MXINT8 x MXINT8, sparse        4         4            1,024
+Two MX floating-point formats, 16        1            4,096
+sparse (E2M1 x E2M1 included)
 ============================== ========= ============ ===============
+
+The MACs of a sparse row are dense-equivalent: a sparse K-step covers
+twice the K positions of its products.
 
 The first K-step of a block starts only when every lane holds the whole
 block and its scale, and the K-steps of one block enter the array in
@@ -434,22 +532,37 @@ engine in time.
 
 A tile that starts while the array has nothing queued waits longer. Its
 first K-step also waits until every lane has, beyond the block it is
-unpacking, three more words of its row in its FIFO, or has received every
+unpacking, three more words of its row in its FIFOs, or has received every
 word of the tiles it has queued. That is about six K-steps, one read's
 round trip through the scratchpad. MXINT8 and BF16 lanes read at most one
 word every four K-steps and skip this wait. The lanes of a new job all
 start reading at once and meet on the same banks, and a lane that started
 with a single block could fall behind a few tens of K-steps into the job.
-Each lane reads the scales of its later tiles only in cycles in which it
-has no data read to make, so that the first data words of a job are not
-queued behind them.
+Each lane reads the scales of its later tiles only in cycles in which the
+port that carries its scales has no data read to make, so that the first
+data words of a job are not queued behind them.
 
 A PE shows one finished tile at a time, so a tile's last block starts only
 after every row of the tile before it has been read by the drain. The drain
 reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
 last row is final. With ``acc=load`` the reload port writes the partial sums
 of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time. A tile therefore keeps the
+so the reload does not add to the drain time.
+
+The reload and the drain each have two scratchpad ports in the engine
+class. Each sends a tile's rows in row order, one row per cycle, to its
+two ports in turn, starting with the first port after reset. When the port
+whose turn it is holds a request that waits for its bank, the row goes to
+the other port, so a waiting row holds back only its own port. The rows can therefore complete in any order. The reload keeps
+eight rows in flight in numbered slots and writes them into the PEs in row
+order. The drain counts the commits of each port on its own, and a
+descriptor retires only when both ports have committed its writes. No two
+rows of one descriptor share a word, and a later descriptor that writes or
+reads the same bytes waits for the earlier one to retire (see
+`Retirement and footprints`_), so the order between the two ports does
+not change a result.
+
+A tile therefore keeps the
 array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
 That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
@@ -467,7 +580,7 @@ MXINT8 x MXINT8                512    128         100%         467
 E4M3 x E4M3                    1,024  64          100%         1,697
 E4M3 x E2M3                    1,024  64          100%         1,697
 E2M1 x E2M1                    2,048  64          100%         3,393
-E4M3 x E5M2, ready dropped on  1,024  64          100%         1,649
+E4M3 x E5M2, ready dropped on  1,024  64          100%         1,670
 20% of cycles, reads 6 to 8
 cycles
 ============================== ====== =========== ============ ==========
@@ -481,12 +594,78 @@ eight tiles measured 90% busy at 24 K-steps per tile, 97% at 26 and 100%
 from 28, with ``acc=zero`` and with ``acc=load``, and 16 cycles for every
 tile's drain.
 
+A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
+covers one block per cycle and a sparse MXINT8 GEMM one block every four.
+The testbench measured sparse GEMMs of 32 by 16 outputs (four tiles) with A
+rows at their natural pitch, 1 KiB for E4M3 at K = 1,024, against the
+scratchpad model above and against a model of the 32 banks. The bank model
+has the scratchpad's address map and a two-entry queue on every operand,
+reload and drain port, and each bank grants one request per cycle in the
+class order of `Scratchpad`_ (Arbitration), with the reload and drain in
+the engine class, aged after 16 cycles at the head of their queues. Reads
+are answered 5 cycles after their grant and full writes counted 2 cycles
+after it. MACs are counted as the dense GEMM on the decompressed B would
+count them.
+
+=============== ====== =========== ============ ============ ============
+Format pair     K      K-steps     Model        Busy cycles  MACs per
+                       per tile                 of the array cycle
+=============== ====== =========== ============ ============ ============
+E4M3 x E4M3     1,024  32          Ideal        100%         2,834
+E4M3 x E4M3     1,024  32          Banks        96.2%        2,583
+MXINT8 x MXINT8 512    64          Ideal        100%         846
+MXINT8 x MXINT8 512    64          Banks        100%         819
+=============== ====== =========== ============ ============ ============
+
+The rate requirements of `Sparsity`_ are measured on GEMMs of 64 by 64
+outputs (32 tiles), so that every tile's drain, and with ``acc=load`` its
+reload, meets the operand lanes in the banks. A rows are at their natural
+pitch, 1 KiB at K = 1,024 and 512 bytes at K = 512, and every result is
+checked against the model's dense GEMM on the decompressed B. The runs are
+in ``make test-array_sparse_rate`` (295 s of CPU for all eight).
+
+=============== ====== ======== ====== ====== ======= ========= ============
+Format pair     K      K-steps  acc    Model  Busy    Cycles,   Requirement
+                       per tile                       issue to
+                                                      done
+=============== ====== ======== ====== ====== ======= ========= ============
+E4M3 x E4M3     1,024  32       zero   Banks  89.0%   1,222     At least 90%
+E4M3 x E4M3     1,024  32       load   Banks  88.1%   1,242     At least 90%
+E4M3 x E4M3     512    16       zero   Banks  62.1%   888       None
+E4M3 x E4M3     512    16       load   Banks  54.5%   1,018     None
+E4M3 x E4M3     512    16       zero   Ideal  62.3%   878       None
+E4M3 x E4M3     512    16       load   Ideal  62.3%   888       None
+MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,161     At least 95%
+MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,176     At least 95%
+=============== ====== ======== ====== ====== ======= ========= ============
+
+The E4M3 GEMM at K = 1,024 misses its requirement in both modes. In runs
+made by hand outside the regression, the same GEMM was 100% busy in both
+modes against the ideal model and 90.6% busy against the bank model with
+only the operand lanes in the banks. So most of the loss comes from operand
+lanes that meet in the banks over 32 tiles, and the reload and drain in the
+banks cost a further 1.6 points with ``acc=zero`` and 2.5 with
+``acc=load``. Their requests waited 1.2 to 1.8 cycles for a grant on
+average and at most 16, and 5 of the 1,536 requests of both runs were
+granted aged. At K = 512 a tile of 16 K-steps is shorter than the 28 of
+full rate, so the ideal model gives 62.3% in both modes. With the banks
+``acc=zero`` stays at 62.1% and ``acc=load`` falls to 54.5%, because the
+reload and the drain then make two requests for every row of a 16-cycle
+tile.
+
+A sparse CONV tile has half the K-steps of the dense one in the MX
+floating-point pairs. A 3x3 E4M3 CONV with C = 128, an 8 by 8 input and 16
+output channels took 671 cycles from issue to done dense and 387 sparse
+against the scratchpad model above, 1.73 times as fast.
+
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
 per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
 DWCONV tile has one K-step per tap, and every tap costs each lane two
-scratchpad reads (the pixel's word and its scale word), so DWCONV is bound
-by the lanes' ports at one tap every two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
+scratchpad reads (the word of the pixel or tap and its scale word). An A
+lane makes them on its two ports, but the one B lane that reads the tap's
+weights has a single port, so DWCONV is bound by that port at one tap every
+two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
 to done) and a 3x3 one 37% (31 MACs per cycle), where the 9-step tiles are
 also bound by the drain.
 
@@ -506,11 +685,11 @@ Operands            Model          Busy cycles  MACs per       Untransposed
 A transposed        Ideal          100%         489            100%
 B transposed        Ideal          100%         488            100%
 Both transposed     Ideal          100%         488            100%
-Both transposed     20% stalls     100%         485            100%
-Both transposed     Banks          100%         487            100%
+Both transposed     20% stalls     100%         486            100%
+Both transposed     Banks          100%         488            100%
 =================== ============== ============ ============== ============
 
-The untransposed GEMM gave 489, 485 and 488 MACs per cycle from issue to
+The untransposed GEMM gave 489, 487 and 488 MACs per cycle from issue to
 done in the three models. The testbench also runs every mode under 20%
 stalls on two streams of fixed seeds, 35 and 61. They are the two of 54
 streams searched on which a B reader that starts with only its words of
@@ -625,9 +804,10 @@ is not a multiple of the array's rows. Descriptors retire in
 issue order. After a descriptor retires with a store error, the engine
 reports no further descriptor until the abort.
 
-The drain counts its scratchpad writes and its stores with 12-bit sequence
-numbers and keeps, for each waiting descriptor, the numbers of its last
-writes. A descriptor can retire once the completed count has reached them,
+The drain counts the scratchpad writes of each of its two ports and its
+stores with 12-bit sequence numbers and keeps, for each waiting
+descriptor, the numbers of its last writes on each port and of its last
+store. A descriptor can retire once the completed count has reached them,
 which the drain decides from the sign of the difference. To keep that sign
 exact, the drain stops issuing writes of one kind once 1,024 of them have
 been issued after the last write of that kind of the oldest waiting

@@ -593,3 +593,123 @@ feature was built.
        the shifts.
      - ``make synth``, the ``smx_*`` and ``vq_softmax_*`` tests
      - Runs; ``make synth`` outside CI
+   * - 44
+     - The reciprocal's second Newton-Raphson step (a signed multiply and
+       an add in one stage) met 2.5 ns by only 20.4 ps in the release 1.1
+       full-size synthesis, and slacks of unchanged logic move by tens of
+       picoseconds between netlists. With that step split alone, the first
+       step (also a signed multiply and an add) missed by 4.7 ps.
+     - Medium
+     - Both steps multiply unsigned: the first by 2^24 + e1 as one product,
+       the second by e2 + 2^15 into a carry-save pair that the next stage
+       adds with the rest of the step. The row end takes 20 cycles, one
+       more. The merge adder counts leading zeros on each difference ahead
+       of the borrow select, the row close is decoded a cycle early, and the
+       VQ sequencer steps its row-factor address by every count ahead of
+       the read-port claims. Every result bit is unchanged.
+     - ``make synth``, ``make synth-dv_vq``, ``smx_rows_recip_sweep``, the
+       ``smx_*``, ``vq_softmax_*`` and ``softmax_rate_*`` tests
+     - Runs; ``make synth`` outside CI
+
+2:4 structured weight sparsity
+------------------------------
+
+The sparsity plan was reviewed before design work by a reviewer who had
+only the requirements and the plan. The reviewer checked its bounds by hand
+and with a small queue model of the ports, their two-entry queues and the
+three-class arbiter. The rows P1 to P4 are that review's findings, and the
+rows after them are faults found while the feature was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 16 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - P1
+     - Sparse E4M3 GEMM with K = 512: operand requests hold a bank in about
+       70% of cycles, a single in-order drain port finds its bank free in
+       about 30%, the next tile waits for a free accumulator buffer, and the
+       array settles near 0.57 of its peak (0.85 at K = 1,024). The reload
+       port has the same limit with ``acc=load``.
+     - High
+     - The drain and the reload each have a second port and send a tile's
+       pending rows to either port, below the operand class.
+     - ``array_sparse_streams`` (``sparse_rate``), ``array_sparse_rate``
+       (32 tiles with the reload and drain ports in the bank model),
+       ``array_rate``, ``array_out_mem_rate_*``, ``top_perf_sparse``
+     - Runs; ``array_sparse_rate`` misses 90% at K = 1,024 (see the known
+       issues)
+   * - P2
+     - Sparse E4M3 GEMM with K = 1,024 and A at its 1 KiB pitch: with the
+       bank map ``w[4:0] XOR w[9:5]`` the 16 lockstep A lanes use the 16
+       banks of one half, which also take 2 B words a step, capping the
+       array at 16/18 of its peak and the sparse target-4 job at about
+       19,800 cycles against 19,275.
+     - High
+     - The bank map is ``w[4:0] XOR w[9:5] XOR (w[5] << 4)``, still a
+       permutation within every 1 KiB, which places 8 A lanes in each half
+       at a 1 KiB pitch.
+     - ``array_sparse_streams`` (``sparse_rate``), ``top_perf_sparse``,
+       every dense rate test, the scratchpad tests and proofs
+     - Runs; ``top_perf_sparse`` misses its limit (see the known issues)
+   * - P3
+     - Sparse 3x3 CONV with MXFP6 weights and C = 128: a compressed tap is
+       48 bytes, which the 32-byte tap rule refuses. Padded taps break the
+       block layout, and at C = 32 in MXFP8 a padded tap needs 1.16 words a
+       cycle from the B port, capping the rate at 86%.
+     - Low
+     - Compressed taps follow each other with no padding, so a sparse
+       weight row is laid out as a sparse GEMM B row. Only rows start on
+       32-byte boundaries.
+     - ``sparse_conv`` against the model and onnxruntime on the
+       decompressed weights, ``array_sparse_streams``
+       (``sparse_conv_streams``, ``sparse_conv_speedup``), ``model_sparse``
+     - Runs
+   * - P4
+     - A row holds NaN (or an E5M2 Inf) at a position that its group's
+       indices leave out: the dense descriptor on the decompressed B and
+       float64 give NaN, while a plain selection drops the element and
+       returns a finite value, outside the bound of target 1.
+     - Medium
+     - A NaN-or-Inf flag per A position is formed once per row at the left
+       edge and carried on the row bus, and each PE ORs the flags of its
+       unselected positions into the block's NaN. Sparse then equals dense
+       on the decompressed B on any data.
+     - ``sparse_dense_equal`` (sparse and dense on the RTL),
+       ``pe_training`` and ``pe_inference`` sparse special-value cases,
+       ``model_sparse``
+     - Runs
+   * - 45
+     - The full-size synthesis missed 2.5 ns before repair by 9.7 ps in every
+       PE in the first merge cycle, from the operand's exponent through the
+       exponent compare, the alignment shifters and the adders into
+       ``u_fadd.magnitude_main_s1``. Its slack had moved between -93.7 and
+       +16.4 ps across runs.
+     - Medium
+     - The operand's alignment against the block is registered with the
+       operand, and the adder's second cycle aligns its own result for the
+       bypass. The merge adders are Kogge-Stone trees, and the operand
+       select no longer takes a same-cycle reload, which the reload rules
+       exclude.
+     - ``make synth``, ``make synth-dv_pe``, ``pe_training`` and
+       ``pe_inference`` with the checker's ``a_merge_align_early``
+     - Runs; ``make synth`` outside CI
+   * - 46
+     - The target-4 job with a 2:4 B took 20,274 cycles against 19,275.
+       Its operand lanes read twice as often as in the dense job, so each
+       store read waited at the head of a DMA read port until it aged after
+       16 cycles, the stores fell behind the array, and 87 store requests
+       were still to issue after the last K-step.
+     - Medium
+     - The DMA read ports age each request from its acceptance and after 4
+       cycles, so the stores keep pace with the array. The job now takes
+       19,355 cycles and still misses its limit, by the idle cycles
+       between sparse K-steps (see the known issues in the README).
+     - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
+       ``spm_eight_banks``, ``spm_full``, the arbitration proofs
+     - Runs

@@ -2,7 +2,7 @@
 
 module dv_array
   import dv_pkg::dv_axi_ax_t, dv_pkg::dv_axi_w_t, dv_pkg::dv_axi_b_t, dv_pkg::dv_eng_cmd_t, dv_pkg::dv_eng_done_t,
-      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t,
+      dv_pkg::dv_spm_req_t, dv_pkg::dv_spm_rsp_t, dv_pkg::dv_step_ctl_t, dv_pkg::dv_lane_step_t, dv_pkg::dv_a_ext_t,
       dv_pkg::SPM_WADDR_W, dv_pkg::SPM_WORD_W;
   import dv_array_pkg::*;
 #(
@@ -21,20 +21,32 @@ module dv_array
     output logic                    array_cmd_idle,
     output logic         [ROWS-1:0] array_spm_a_valid,
     input  logic         [ROWS-1:0] spm_array_a_ready,
-    output dv_spm_req_t             array_spm_a_req       [ROWS],
-    input  dv_spm_rsp_t             spm_array_a_rsp       [ROWS],
+    output dv_spm_req_t             array_spm_a_req              [ROWS],
+    input  dv_spm_rsp_t             spm_array_a_rsp              [ROWS],
+    output logic         [ROWS-1:0] array_spm_a_second_valid,
+    input  logic         [ROWS-1:0] spm_array_a_second_ready,
+    output dv_spm_req_t             array_spm_a_second_req       [ROWS],
+    input  dv_spm_rsp_t             spm_array_a_second_rsp       [ROWS],
     output logic         [COLS-1:0] array_spm_b_valid,
     input  logic         [COLS-1:0] spm_array_b_ready,
-    output dv_spm_req_t             array_spm_b_req       [COLS],
-    input  dv_spm_rsp_t             spm_array_b_rsp       [COLS],
+    output dv_spm_req_t             array_spm_b_req              [COLS],
+    input  dv_spm_rsp_t             spm_array_b_rsp              [COLS],
     output logic                    array_spm_reload_valid,
     input  logic                    spm_array_reload_ready,
     output dv_spm_req_t             array_spm_reload_req,
     input  dv_spm_rsp_t             spm_array_reload_rsp,
+    output logic                    array_spm_reload_second_valid,
+    input  logic                    spm_array_reload_second_ready,
+    output dv_spm_req_t             array_spm_reload_second_req,
+    input  dv_spm_rsp_t             spm_array_reload_second_rsp,
     output logic                    array_spm_drain_valid,
     input  logic                    spm_array_drain_ready,
     output dv_spm_req_t             array_spm_drain_req,
     input  dv_spm_rsp_t             spm_array_drain_rsp,
+    output logic                    array_spm_drain_second_valid,
+    input  logic                    spm_array_drain_second_ready,
+    output dv_spm_req_t             array_spm_drain_second_req,
+    input  dv_spm_rsp_t             spm_array_drain_second_rsp,
     output logic                    array_mux_aw_valid,
     input  logic                    mux_array_aw_ready,
     output dv_axi_ax_t              array_mux_aw,
@@ -57,6 +69,11 @@ module dv_array
   // builds below 8 lanes keep 64 stored rows per side.
   localparam int unsigned A_TRANS_DEPTH = (ROWS >= 8) ? 128 / ROWS : 64 / ROWS;
   localparam int unsigned B_TRANS_DEPTH = (COLS >= 8) ? 128 / COLS : 64 / COLS;
+  // Words held per lane port. A sparse MXFP8 step takes a word from every A
+  // lane and half a word of values plus indices and scales from every B
+  // lane, and these depths keep the sparse rate when lanes meet in the banks.
+  localparam int unsigned A_DATA_DEPTH = 8;
+  localparam int unsigned B_DATA_DEPTH = 12;
 
   logic                                                     flush;
 
@@ -109,6 +126,7 @@ module dv_array
   logic           [        COLS-1:0]                        b_issue_block_valid;
   logic           [        COLS-1:0][    BLOCK_W-1:0]       b_issue_block_data;
   logic           [        COLS-1:0][            7:0]       b_issue_block_scale;
+  logic           [        COLS-1:0][           31:0]       b_issue_block_index;
   logic                                                     issue_a_block_ready;
   logic                                                     issue_b_block_ready;
   logic           [        ROWS-1:0]                        a_issue_fill;
@@ -116,14 +134,23 @@ module dv_array
   logic           [        ROWS-1:0]                        a_lane_idle;
   logic           [        COLS-1:0]                        b_lane_idle;
 
+  // Second A ports, one per lane
+  logic           [        ROWS-1:0]                        a_second_req_valid;
+  dv_spm_req_t                                              a_second_req            [ROWS];
+  logic           [        ROWS-1:0]                        a_second_req_ready;
+  dv_spm_rsp_t                                              a_second_rsp            [ROWS];
+
   logic                                                     issue_tile_start;
   dv_step_ctl_t                                             issue_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        issue_a;
   dv_lane_step_t  [        COLS-1:0]                        issue_b;
+  dv_a_ext_t      [        ROWS-1:0]                        issue_a_ext;
+  logic           [        COLS-1:0][           31:0]       issue_b_index;
   logic                                                     issue_idle;
 
   dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        skew_a;
+  dv_a_ext_t      [        ROWS-1:0]                        skew_a_ext;
 
   logic           [        ROWS-1:0]                        reload_grid_valid;
   logic           [        COLS-1:0][           31:0]       reload_grid_data;
@@ -132,6 +159,10 @@ module dv_array
   dv_out_tile_t                                             reload_drain_tile;
   logic                                                     drain_reload_tile_ready;
   logic                                                     reload_idle;
+  logic           [             1:0]                        reload_spm_valid;
+  logic           [             1:0]                        spm_reload_ready;
+  dv_spm_req_t    [             1:0]                        reload_spm_req;
+  dv_spm_rsp_t    [             1:0]                        spm_reload_rsp;
 
   logic           [        ROWS-1:0]                        grid_drain_done;
   logic           [        ROWS-1:0][       COLS-1:0][31:0] grid_drain_phase0;
@@ -147,6 +178,10 @@ module dv_array
 
 
   logic                                                     writer_idle;
+  logic           [             1:0]                        writer_spm_valid;
+  logic           [             1:0]                        spm_writer_ready;
+  dv_spm_req_t    [             1:0]                        writer_spm_req;
+  dv_spm_rsp_t    [             1:0]                        spm_writer_rsp;
 
   // Abort flushes every stage until the engine is idle
   assign flush = cmd_array_abort;
@@ -189,31 +224,40 @@ module dv_array
   for (genvar i = 0; i < ROWS; i++) begin : g_a_lane
     dv_stream_lane #(
         .LANE        (i),
+        .DATA_DEPTH  (A_DATA_DEPTH),
         .TILE_DEPTH  (SEGMENT_DEPTH),
         .SHARED      (TRAINING),
-        .SHARED_DEPTH(A_TRANS_DEPTH)
+        .SHARED_DEPTH(A_TRANS_DEPTH),
+        .SECOND      (1'b1)
     ) u_lane (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .flush                 (flush),
-        .walk_lane_tile_valid  (walk_a_tile_valid),
-        .lane_walk_tile_ready  (a_walk_tile_ready[i]),
-        .walk_lane_tile        (walk_a_tile),
-        .walk_lane_row         (walk_a_rows[i]),
-        .lane_spm_req_valid    (array_spm_a_valid[i]),
-        .spm_lane_req_ready    (spm_array_a_ready[i]),
-        .lane_spm_req          (array_spm_a_req[i]),
-        .spm_lane_rsp          (spm_array_a_rsp[i]),
-        .trans_lane_req_valid  (ta_lane_req_valid[i]),
-        .trans_lane_req_addr   (ta_lane_req_addr[i]),
-        .lane_trans_req_ready  (a_trans_req_ready[i]),
-        .lane_trans_rsp_valid  (a_trans_rsp_valid[i]),
-        .lane_issue_block_valid(a_issue_block_valid[i]),
-        .issue_lane_block_ready(issue_a_block_ready),
-        .lane_issue_block_data (a_issue_block_data[i]),
-        .lane_issue_block_scale(a_issue_block_scale[i]),
-        .lane_issue_fill       (a_issue_fill[i]),
-        .lane_idle             (a_lane_idle[i])
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .flush                    (flush),
+        .walk_lane_tile_valid     (walk_a_tile_valid),
+        .lane_walk_tile_ready     (a_walk_tile_ready[i]),
+        .walk_lane_tile           (walk_a_tile),
+        .walk_lane_row            (walk_a_rows[i]),
+        .lane_spm_req_valid       (array_spm_a_valid[i]),
+        .spm_lane_req_ready       (spm_array_a_ready[i]),
+        .lane_spm_req             (array_spm_a_req[i]),
+        .spm_lane_rsp             (spm_array_a_rsp[i]),
+        .lane_spm_second_req_valid(a_second_req_valid[i]),
+        .spm_lane_second_req_ready(a_second_req_ready[i]),
+        .lane_spm_second_req      (a_second_req[i]),
+        .spm_lane_second_rsp      (a_second_rsp[i]),
+        .trans_lane_req_valid     (ta_lane_req_valid[i]),
+        .trans_lane_req_addr      (ta_lane_req_addr[i]),
+        .lane_trans_req_ready     (a_trans_req_ready[i]),
+        .lane_trans_rsp_valid     (a_trans_rsp_valid[i]),
+        .lane_issue_block_valid   (a_issue_block_valid[i]),
+        .issue_lane_block_ready   (issue_a_block_ready),
+        .lane_issue_block_data    (a_issue_block_data[i]),
+        .lane_issue_block_scale   (a_issue_block_scale[i]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .lane_issue_block_index   (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .lane_issue_fill          (a_issue_fill[i]),
+        .lane_idle                (a_lane_idle[i])
     );
   end
 
@@ -222,30 +266,61 @@ module dv_array
         .LANE        (j),
         .TILE_DEPTH  (SEGMENT_DEPTH),
         .SHARED      (TRAINING),
-        .SHARED_DEPTH(B_TRANS_DEPTH)
+        .DATA_DEPTH  (B_DATA_DEPTH),
+        .SHARED_DEPTH(B_TRANS_DEPTH),
+        .INDICES     (1'b1)
     ) u_lane (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .flush                 (flush),
-        .walk_lane_tile_valid  (walk_b_tile_valid),
-        .lane_walk_tile_ready  (b_walk_tile_ready[j]),
-        .walk_lane_tile        (walk_b_tile),
-        .walk_lane_row         ('0),
-        .lane_spm_req_valid    (array_spm_b_valid[j]),
-        .spm_lane_req_ready    (spm_array_b_ready[j]),
-        .lane_spm_req          (array_spm_b_req[j]),
-        .spm_lane_rsp          (spm_array_b_rsp[j]),
-        .trans_lane_req_valid  (tb_lane_req_valid[j]),
-        .trans_lane_req_addr   (tb_lane_req_addr[j]),
-        .lane_trans_req_ready  (b_trans_req_ready[j]),
-        .lane_trans_rsp_valid  (b_trans_rsp_valid[j]),
-        .lane_issue_block_valid(b_issue_block_valid[j]),
-        .issue_lane_block_ready(issue_b_block_ready),
-        .lane_issue_block_data (b_issue_block_data[j]),
-        .lane_issue_block_scale(b_issue_block_scale[j]),
-        .lane_issue_fill       (b_issue_fill[j]),
-        .lane_idle             (b_lane_idle[j])
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .flush                    (flush),
+        .walk_lane_tile_valid     (walk_b_tile_valid),
+        .lane_walk_tile_ready     (b_walk_tile_ready[j]),
+        .walk_lane_tile           (walk_b_tile),
+        .walk_lane_row            ('0),
+        .lane_spm_req_valid       (array_spm_b_valid[j]),
+        .spm_lane_req_ready       (spm_array_b_ready[j]),
+        .lane_spm_req             (array_spm_b_req[j]),
+        .spm_lane_rsp             (spm_array_b_rsp[j]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .lane_spm_second_req_valid(),
+        .spm_lane_second_req_ready(1'b0),
+        .lane_spm_second_req      (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .spm_lane_second_rsp      ('0),
+        .trans_lane_req_valid     (tb_lane_req_valid[j]),
+        .trans_lane_req_addr      (tb_lane_req_addr[j]),
+        .lane_trans_req_ready     (b_trans_req_ready[j]),
+        .lane_trans_rsp_valid     (b_trans_rsp_valid[j]),
+        .lane_issue_block_valid   (b_issue_block_valid[j]),
+        .issue_lane_block_ready   (issue_b_block_ready),
+        .lane_issue_block_data    (b_issue_block_data[j]),
+        .lane_issue_block_scale   (b_issue_block_scale[j]),
+        .lane_issue_block_index   (b_issue_block_index[j]),
+        .lane_issue_fill          (b_issue_fill[j]),
+        .lane_idle                (b_lane_idle[j])
     );
+  end
+
+  // Reload and drain port pairs
+  assign array_spm_reload_valid        = reload_spm_valid[0];
+  assign array_spm_reload_req          = reload_spm_req[0];
+  assign array_spm_reload_second_valid = reload_spm_valid[1];
+  assign array_spm_reload_second_req   = reload_spm_req[1];
+  assign spm_reload_ready              = {spm_array_reload_second_ready, spm_array_reload_ready};
+  assign spm_reload_rsp                = {spm_array_reload_second_rsp, spm_array_reload_rsp};
+
+  assign array_spm_drain_valid         = writer_spm_valid[0];
+  assign array_spm_drain_req           = writer_spm_req[0];
+  assign array_spm_drain_second_valid  = writer_spm_valid[1];
+  assign array_spm_drain_second_req    = writer_spm_req[1];
+  assign spm_writer_ready              = {spm_array_drain_second_ready, spm_array_drain_ready};
+  assign spm_writer_rsp                = {spm_array_drain_second_rsp, spm_array_drain_rsp};
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_a_second_port
+    assign array_spm_a_second_valid[i] = a_second_req_valid[i];
+    assign array_spm_a_second_req[i]   = a_second_req[i];
+    assign a_second_req_ready[i]       = spm_array_a_second_ready[i];
+    assign a_second_rsp[i]             = spm_array_a_second_rsp[i];
   end
 
   // Transpose stages of the training build, one per side, on the ports of
@@ -350,6 +425,7 @@ module dv_array
       .issue_b_block_ready     (issue_b_block_ready),
       .b_issue_block_data      (b_block_data),
       .b_issue_block_scale     (b_issue_block_scale),
+      .b_issue_block_index     (b_issue_block_index),
       .a_issue_fill            (a_issue_fill),
       .b_issue_fill            (b_issue_fill),
       .reload_issue_grant      (reload_issue_grant),
@@ -358,6 +434,8 @@ module dv_array
       .issue_array_ctl         (issue_ctl),
       .issue_array_a           (issue_a),
       .issue_array_b           (issue_b),
+      .issue_array_a_ext       (issue_a_ext),
+      .issue_array_b_index     (issue_b_index),
       .issue_idle              (issue_idle)
   );
 
@@ -368,12 +446,14 @@ module dv_array
   dv_array_skew #(
       .ROWS(ROWS)
   ) u_skew (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_skew_ctl(issue_ctl),
-      .issue_skew_a  (issue_a),
-      .skew_row_ctl  (skew_ctl),
-      .skew_row_a    (skew_a)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_skew_ctl  (issue_ctl),
+      .issue_skew_a    (issue_a),
+      .issue_skew_a_ext(issue_a_ext),
+      .skew_row_ctl    (skew_ctl),
+      .skew_row_a      (skew_a),
+      .skew_row_a_ext  (skew_a_ext)
   );
 
   // PE grid
@@ -382,16 +462,18 @@ module dv_array
       .COLS    (COLS),
       .TRAINING(TRAINING)
   ) u_grid (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .skew_grid_ctl    (skew_ctl),
-      .skew_grid_a      (skew_a),
-      .issue_grid_b     (issue_b),
-      .reload_grid_valid(reload_grid_valid),
-      .reload_grid_data (reload_grid_data),
-      .grid_drain_done  (grid_drain_done),
-      .grid_drain_phase0(grid_drain_phase0),
-      .grid_drain_phase1(grid_drain_phase1)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .skew_grid_ctl     (skew_ctl),
+      .skew_grid_a       (skew_a),
+      .issue_grid_b      (issue_b),
+      .skew_grid_a_ext   (skew_a_ext),
+      .issue_grid_b_index(issue_b_index),
+      .reload_grid_valid (reload_grid_valid),
+      .reload_grid_data  (reload_grid_data),
+      .grid_drain_done   (grid_drain_done),
+      .grid_drain_phase0 (grid_drain_phase0),
+      .grid_drain_phase1 (grid_drain_phase1)
   );
 
   // Partial-sum reload
@@ -407,10 +489,10 @@ module dv_array
       .walk_reload_tile_valid   (walk_out_tile_valid),
       .reload_walk_tile_ready   (reload_walk_tile_ready),
       .walk_reload_tile         (walk_out_tile),
-      .reload_spm_req_valid     (array_spm_reload_valid),
-      .spm_reload_req_ready     (spm_array_reload_ready),
-      .reload_spm_req           (array_spm_reload_req),
-      .spm_reload_rsp           (spm_array_reload_rsp),
+      .reload_spm_req_valid     (reload_spm_valid),
+      .spm_reload_req_ready     (spm_reload_ready),
+      .reload_spm_req           (reload_spm_req),
+      .spm_reload_rsp           (spm_reload_rsp),
       .issue_reload_tile_start  (issue_tile_start),
       .drain_reload_tile_drained(drain_tile_drained),
       .drain_reload_row         (drain_row),
@@ -460,10 +542,10 @@ module dv_array
       .writer_drain_row_ready(writer_drain_row_ready),
       .drain_writer_row      (drain_writer_row),
       .writer_drain_row_count(writer_drain_row_count),
-      .writer_spm_req_valid  (array_spm_drain_valid),
-      .spm_writer_req_ready  (spm_array_drain_ready),
-      .writer_spm_req        (array_spm_drain_req),
-      .spm_writer_rsp        (spm_array_drain_rsp),
+      .writer_spm_req_valid  (writer_spm_valid),
+      .spm_writer_req_ready  (spm_writer_ready),
+      .writer_spm_req        (writer_spm_req),
+      .spm_writer_rsp        (spm_writer_rsp),
       .writer_mux_aw_valid   (array_mux_aw_valid),
       .mux_writer_aw_ready   (mux_array_aw_ready),
       .writer_mux_aw         (array_mux_aw),

@@ -6,38 +6,46 @@ module dv_array_checker
     parameter int unsigned ROWS = 16,
     parameter int unsigned COLS = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cmd_array_abort,
-    input logic                         cmd_array_cmd_valid,
-    input logic                         array_cmd_cmd_ready,
-    input logic                         array_cmd_done_valid,
-    input logic                         array_cmd_idle,
-    input dv_step_ctl_t                 issue_ctl,
-    input dv_step_ctl_t [ROWS-1:0]      skew_ctl,
-    input logic         [ROWS-1:0]      array_spm_a_valid,
-    input logic         [COLS-1:0]      array_spm_b_valid,
-    input logic                         array_spm_reload_valid,
-    input logic                         array_spm_drain_valid,
-    input logic                         spm_array_drain_ready,
-    input dv_spm_req_t                  array_spm_drain_req,
-    input logic         [ROWS-1:0][1:0] drain_pending,
-    input logic         [     5:0]      writer_outstanding,
-    input logic                         writer_head_committed,
-    input logic                         writer_retire_valid,
-    input logic         [    11:0]      writer_spm_ahead,
-    input logic         [    11:0]      writer_mem_ahead,
-    input dv_spm_rsp_t                  spm_array_drain_rsp,
-    input logic                         array_mux_aw_valid,
-    input logic                         mux_array_aw_ready,
-    input dv_axi_ax_t                   array_mux_aw,
-    input logic                         array_mux_w_valid,
-    input logic                         mux_array_w_ready,
-    input dv_axi_w_t                    array_mux_w,
-    input logic                         array_mux_b_ready,
-    input logic                         issue_busy,
-    input logic                         issue_last_step,
-    input logic                         issue_slot_free
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     cmd_array_abort,
+    input logic                                     cmd_array_cmd_valid,
+    input logic                                     array_cmd_cmd_ready,
+    input logic                                     array_cmd_done_valid,
+    input logic                                     array_cmd_idle,
+    input dv_step_ctl_t                             issue_ctl,
+    input dv_step_ctl_t  [ROWS-1:0]                 skew_ctl,
+    input dv_lane_step_t [ROWS-1:0]                 issue_a,
+    input dv_a_ext_t     [ROWS-1:0]                 issue_a_ext,
+    input dv_lane_step_t [ROWS-1:0]                 skew_a,
+    input dv_a_ext_t     [ROWS-1:0]                 skew_a_ext,
+    input dv_lane_step_t [  ROWS:0][COLS-1:0]       grid_b,
+    input logic          [  ROWS:0][COLS-1:0][31:0] grid_b_index,
+    input logic          [ROWS-1:0]                 array_spm_a_valid,
+    input logic          [ROWS-1:0]                 array_spm_a_second_valid,
+    input logic          [COLS-1:0]                 array_spm_b_valid,
+    input logic                                     array_spm_reload_valid,
+    input logic                                     array_spm_reload_second_valid,
+    input logic          [     1:0]                 array_spm_drain_valid,
+    input logic          [     1:0]                 spm_array_drain_ready,
+    input dv_spm_req_t   [     1:0]                 array_spm_drain_req,
+    input logic          [ROWS-1:0][     1:0]       drain_pending,
+    input logic          [     1:0][     5:0]       writer_outstanding,
+    input logic                                     writer_head_committed,
+    input logic                                     writer_retire_valid,
+    input logic          [     1:0][    11:0]       writer_spm_ahead,
+    input logic          [    11:0]                 writer_mem_ahead,
+    input dv_spm_rsp_t   [     1:0]                 spm_array_drain_rsp,
+    input logic                                     array_mux_aw_valid,
+    input logic                                     mux_array_aw_ready,
+    input dv_axi_ax_t                               array_mux_aw,
+    input logic                                     array_mux_w_valid,
+    input logic                                     mux_array_w_ready,
+    input dv_axi_w_t                                array_mux_w,
+    input logic                                     array_mux_b_ready,
+    input logic                                     issue_busy,
+    input logic                                     issue_last_step,
+    input logic                                     issue_slot_free
 );
 
   // Keep the issue's start register equal to the slot it stands for
@@ -81,7 +89,20 @@ module dv_array_checker
       issue_ctl.fmt_a
   ) && $stable(
       issue_ctl.fmt_b
+  ) && $stable(
+      issue_ctl.sparse
   ));
+
+  // Run sparse steps only for MX formats and never depthwise
+  a_sparse_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_ctl.valid && issue_ctl.sparse |-> issue_ctl.fmt_a != FMT_BF16 && issue_ctl.fmt_b != FMT_BF16 &&
+      !issue_ctl.depthwise);
+
+  // Flag no special A element in a dense step
+  a_dense_no_special :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skew_ctl[0].valid && !skew_ctl[0].sparse |-> skew_a_ext[0].special == '0);
 
   // Tile markers sit on block markers
   a_tile_first_on_block :
@@ -101,6 +122,22 @@ module dv_array_checker
   for (genvar r = 1; r < ROWS; r++) begin : g_skew
     a_row_skew :
     assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r] == $past(skew_ctl[r-1]));
+
+    // Bring each row its own A step and extension with its markers
+    a_row_skew_a :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r].valid |-> skew_a[r] == $past(
+        issue_a[r], r
+    ) && skew_a_ext[r] == $past(
+        issue_a_ext[r], r
+    ));
+
+    // Hand B and its indices down one row per step, together
+    a_b_chain :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r].valid |-> grid_b[r] == $past(
+        grid_b[r-1]
+    ) && grid_b_index[r] == $past(
+        grid_b_index[r-1]
+    ));
   end
 
   // Read a finished row before its PE shows the next tile
@@ -109,29 +146,33 @@ module dv_array_checker
     assert property (@(posedge clk) disable iff (!rst_n || cmd_array_abort) drain_pending[r] <= 2'd1);
   end
 
-  // Hold a drain write until the scratchpad takes it
-  a_drain_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      array_spm_drain_valid && !spm_array_drain_ready |=> array_spm_drain_valid && $stable(
-      array_spm_drain_req
-  ));
+  for (genvar p = 0; p < 2; p++) begin : g_drain_port
+    // Hold a drain write until the scratchpad takes it
+    a_drain_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        array_spm_drain_valid[p] && !spm_array_drain_ready[p] |=> array_spm_drain_valid[p] && $stable(
+        array_spm_drain_req[p]
+    ));
 
-  // Count commits only of writes in flight
-  a_wdone_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      6'(spm_array_drain_rsp.wdone) <= writer_outstanding);
+    // Count commits only of writes in flight on the same port
+    a_wdone_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        6'(spm_array_drain_rsp[p].wdone) <= writer_outstanding[p]);
+
+    // Keep the waiting descriptor's write numbers inside half their range, so
+    // that the sign of a difference orders them. The writer stalls at 1,024
+    // writes ahead and keeps at most 64 scratchpad writes behind on a port.
+    a_spm_sequence_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_retire_valid |-> writer_spm_ahead[p] <= 12'd1024 || writer_spm_ahead[p] >= 12'd4032);
+  end
 
   // Report done only once the oldest descriptor's writes are in, and never in an abort
   a_done_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_cmd_done_valid |-> writer_head_committed && !cmd_array_abort);
 
-  // Keep the waiting descriptor's write numbers inside half their range, so
-  // that the sign of a difference orders them. The writer stalls at 1,024
-  // writes ahead and keeps at most 64 scratchpad and 512 memory writes behind.
-  a_spm_sequence_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      writer_retire_valid |-> writer_spm_ahead <= 12'd1024 || writer_spm_ahead >= 12'd4032);
+  // Likewise for memory writes, of which at most 512 are behind
   a_mem_sequence_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_retire_valid |-> writer_mem_ahead <= 12'd1024 || writer_mem_ahead >= 12'd3584);
@@ -139,8 +180,9 @@ module dv_array_checker
   // Stay quiet while idle
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_cmd_idle |-> !(|array_spm_a_valid) && !(|array_spm_b_valid) && !array_spm_reload_valid &&
-      !array_spm_drain_valid && !issue_ctl.valid);
+      array_cmd_idle |-> !(|array_spm_a_valid) && !(|array_spm_a_second_valid) && !(|array_spm_b_valid) &&
+      !array_spm_reload_valid && !array_spm_reload_second_valid && !(|array_spm_drain_valid) &&
+      !issue_ctl.valid);
 
   // Take no command during an abort
   a_no_command_in_abort :
@@ -154,8 +196,10 @@ module dv_array_checker
         array_cmd_done_valid,
         array_cmd_idle,
         array_spm_a_valid,
+        array_spm_a_second_valid,
         array_spm_b_valid,
         array_spm_reload_valid,
+        array_spm_reload_second_valid,
         array_spm_drain_valid,
         issue_ctl.valid
       }

@@ -70,7 +70,9 @@ bind dv_cmd dv_cmd_checker u_dv_cmd_checker (
     .cmd_regs_halt(cmd_regs_halt),
     .cmd_regs_job_ok(cmd_regs_job_ok),
     .cmd_regs_retired(cmd_regs_retired),
-    .job_length(u_job.job_length_q)
+    .job_length(u_job.job_length_q),
+    .decode_valid_s2(u_decode.valid_s2),
+    .decode_slot_s2(u_decode.slot_s2)
 );
 
 bind dv_regs dv_regs_checker u_dv_regs_checker (
@@ -92,5 +94,10 @@ bind dv_regs dv_regs_checker u_dv_regs_checker (
     .wr_bad_value(wr_bad_value),
     .rd_fire(rd_fire),
     .rd_addr(rd_addr),
-    .cmd_regs_stopped(cmd_regs_stopped)
+    .cmd_regs_stopped(cmd_regs_stopped),
+    .ring_log2_q(ring_log2_q),
+    .head_q(head_q),
+    .ring_mask_q(ring_mask_q),
+    .ring_entries_q(ring_entries_q),
+    .head_masked_q(head_masked_q)
 );
