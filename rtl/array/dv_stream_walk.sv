@@ -234,7 +234,9 @@ module dv_stream_walk
     walk_a_tile.own_rows = conv_q;
     walk_a_tile.base = conv_q ? a_channel_offset : a_stripe_q;
     walk_a_tile.pitch = a_pitch_q;
-    walk_a_tile.scale_base = conv_q ? SPM_ADDR_W'(channel_q[15:5]) : a_scale_stripe_q;
+    // A CONV lane reads every block of its pixel, a DWCONV lane only the
+    // block of the tile's channels
+    walk_a_tile.scale_base = !conv_q ? a_scale_stripe_q : (depthwise_q ? SPM_ADDR_W'(channel_q[15:5]) : '0);
     walk_a_tile.scale_pitch = a_scale_pitch_q;
     walk_a_tile.fmt = fmt_a_q;
     walk_a_tile.blocks = seg_blocks_q;
