@@ -245,10 +245,14 @@ module dv_axi_mux
   // ---------------------------------------------------------------------------
   // R by ID
 
+  logic      r_fifo_ready;
   logic      r_valid;
   dv_axi_r_t r_head;
   logic      r_to_dma;
   logic      r_to_cmd;
+
+  // Take no R beat in reset, where the emptied FIFO would show ready
+  assign mux_axi_r_ready = rst_n && r_fifo_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dv_fifo #(
@@ -257,8 +261,8 @@ module dv_axi_mux
   ) u_r_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(axi_mux_r_valid),
-      .in_ready(mux_axi_r_ready),
+      .in_valid(axi_mux_r_valid && mux_axi_r_ready),
+      .in_ready(r_fifo_ready),
       .in_data(axi_mux_r),
       .out_valid(r_valid),
       .out_ready(r_to_dma ? dma_mux_r_ready : (r_to_cmd ? cmd_mux_r_ready : 1'b1)),
@@ -278,12 +282,16 @@ module dv_axi_mux
   // ---------------------------------------------------------------------------
   // B by ID
 
+  logic      b_fifo_ready;
   logic      b_valid;
   dv_axi_b_t b_head;
   logic      b_to_dma;
   logic      b_to_cmd;
   logic      b_to_drain;
   logic      b_ready;
+
+  // Take no B response in reset
+  assign mux_axi_b_ready = rst_n && b_fifo_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dv_fifo #(
@@ -292,8 +300,8 @@ module dv_axi_mux
   ) u_b_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(axi_mux_b_valid),
-      .in_ready(mux_axi_b_ready),
+      .in_valid(axi_mux_b_valid && mux_axi_b_ready),
+      .in_ready(b_fifo_ready),
       .in_data(axi_mux_b),
       .out_valid(b_valid),
       .out_ready(b_ready),
