@@ -124,16 +124,25 @@ module dv_spm_bank
     assign out_word = ram_rdata[0];
   end
 
-  // Drive the macros from flops
+  // Drive the macro enables from flops that reset at a clock edge. An
+  // asynchronous clear would move them inside the macro's setup and hold
+  // window when reset meets an access, so the macro might write part of a
+  // word. The access registered before reset is carried out at that edge.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_ce_q <= '0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_ce_q <= ram_ce_next;
+      ram_we_q <= xbar_valid_q ? (xbar_entry.write && !xbar_partial) : out_rmw_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_ce_q   <= '0;
-      ram_we_q   <= 1'b0;
       ram_read_q <= 1'b0;
       ram_rmw_q  <= 1'b0;
     end else begin
-      ram_ce_q   <= ram_ce_next;
-      ram_we_q   <= xbar_valid_q ? (xbar_entry.write && !xbar_partial) : out_rmw_q;
       ram_read_q <= xbar_valid_q && !xbar_entry.write;
       ram_rmw_q  <= xbar_valid_q && xbar_partial;
     end
