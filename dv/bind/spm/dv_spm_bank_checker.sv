@@ -17,6 +17,10 @@ module dv_spm_bank_checker #(
   a_one_macro :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_ce_q));
 
+  // Clear the enables at the first edge in reset
+  a_reset_clears :
+  assert property (@(posedge clk) !rst_n |=> ram_ce_q == '0 && !ram_we_q);
+
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ram_ce_q, ram_we_q}));
 

@@ -82,3 +82,14 @@ bind dv_spm_window dv_spm_window_checker #(
     .tag_count_q      (tag_count_q),
     .retire_writes    (retire_writes)
 );
+
+bind dv_ram_sp dv_ram_sp_checker #(
+    .ADDR_W(ADDR_W),
+    .WIDTH (WIDTH)
+) u_dv_ram_sp_checker (
+    .clk      (clk),
+    .ram_ce   (ram_ce),
+    .ram_we   (ram_we),
+    .ram_addr (ram_addr),
+    .ram_wdata(ram_wdata)
+);

@@ -1,0 +1,41 @@
+// SRAM wrapper pin checker
+
+module dv_ram_sp_checker #(
+    parameter int unsigned ADDR_W = 8,
+    parameter int unsigned WIDTH  = 256
+) (
+    input logic              clk,
+    input logic              ram_ce,
+    input logic              ram_we,
+    input logic [ADDR_W-1:0] ram_addr,
+    input logic [ WIDTH-1:0] ram_wdata
+);
+
+  realtime edge_time;
+  realtime change_time;
+  bit      clocked;
+
+  // Note when a macro input last moved
+  always @(ram_ce or ram_we or ram_addr or ram_wdata) begin
+    change_time = $realtime;
+  end
+
+  // Flag a move since the previous rising edge that no edge made. The check
+  // runs ahead of the flops of this edge, so their moves count for the next.
+  always @(posedge clk) begin
+    if (clocked) begin
+      a_pins_on_edges :
+      assert (change_time <= edge_time)
+      else
+        $error(
+            "macro inputs moved at %0t, between the rising edges at %0t and %0t",
+            change_time,
+            edge_time,
+            $realtime
+        );
+    end
+    clocked   = 1'b1;
+    edge_time = $realtime;
+  end
+
+endmodule
