@@ -131,6 +131,22 @@ module dv_spm_tb;
   int done_issuing[PORTS];
   int issue_limit[PORTS];
 
+  // Writes cut by reset
+  typedef struct {
+    int word;
+    word_t old_word;
+    word_t new_word;
+    bit partial;
+  } cut_write_t;
+
+  word_t image[int];
+  bit image_on;
+  bit readback_on;
+  int readback_word[PORTS][$];
+  word_t readback_data[int];
+  int cut_whole[2];
+  int cut_none[2];
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -646,8 +662,155 @@ module dv_spm_tb;
     wait_idle(2000);
   endtask
 
+  // Keep the words of the fill and collect the data of read-backs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (readback_on && spm_port_rsp[p].rvalid === 1'b1 && readback_word[p].size() != 0) begin
+          readback_data[readback_word[p].pop_front()] = spm_port_rsp[p].rdata;
+        end
+        if (port_spm_valid[p] && spm_port_ready[p]) begin
+          if (image_on && port_spm_req[p].write) begin
+            image[int'(port_spm_req[p].addr)] = port_spm_req[p].data;
+          end
+          if (readback_on && !port_spm_req[p].write) begin
+            readback_word[p].push_back(int'(port_spm_req[p].addr));
+          end
+        end
+      end
+    end
+  end
+
+  // Read words back from every free port
+  task automatic read_back(int words[$]);
+    int next;
+    readback_data.delete();
+    readback_on = 1'b1;
+    next = 0;
+    while (next < words.size()) begin
+      @(negedge clk);
+      for (int p = 0; p < PORTS && next < words.size(); p++) begin
+        if (!port_spm_valid[p]) begin
+          port_spm_req[p]   = '{addr: SPM_WADDR_W'(words[next]), write: 1'b0, mask: '0, data: '0};
+          port_spm_valid[p] = 1'b1;
+          next++;
+        end
+      end
+    end
+    wait_idle(5000);
+    readback_on = 1'b0;
+    foreach (words[k]) begin
+      if (!readback_data.exists(words[k])) fail($sformatf("word %0d never read back", words[k]));
+    end
+  endtask
+
+  // Compare every word with the expected image
+  task automatic check_all_words();
+    int words[$];
+    int changed;
+    for (int w = 0; w < WORDS; w++) words.push_back(w);
+    read_back(words);
+    changed = 0;
+    foreach (words[k]) begin
+      if (readback_data.exists(k) && readback_data[k] !== image[k]) begin
+        changed++;
+        if (changed <= 8) fail($sformatf("word %0d changed with no write to it", k));
+      end
+    end
+    $display("[%0d] read back all %0d words, %0d changed", cycle, WORDS, changed);
+  endtask
+
+  // Present full and partial writes to distinct words on distinct ports,
+  // assert reset between two edges while they are in flight, and read the
+  // words back. Each word must hold its old or its new value whole.
+  task automatic cut_round();
+    int ports[$];
+    int words[$];
+    int count;
+    cut_write_t cut[$];
+    wait_idle(2000);
+    for (int p = 0; p < PORTS; p++) ports.push_back(p);
+    ports.shuffle();
+    count = $urandom_range(4, (3 * BANKS < PORTS) ? 3 * BANKS : PORTS);
+    while (words.size() < count) begin
+      int word;
+      word = $urandom_range(WORDS - 1);
+      if (!(word inside {words})) words.push_back(word);
+    end
+
+    // Present the writes
+    @(negedge clk);
+    for (int i = 0; i < count; i++) begin
+      cut_write_t write;
+      mask_t mask;
+      word_t data;
+      mask = ($urandom_range(1) == 1) ? '1 : mask_t'($urandom());
+      data = pick_data();
+      write.word = words[i];
+      write.old_word = image[words[i]];
+      for (int b = 0; b < BYTES; b++) begin
+        write.new_word[8*b+:8] = mask[b] ? data[8*b+:8] : write.old_word[8*b+:8];
+      end
+      write.partial = (mask != '1);
+      cut.push_back(write);
+      port_spm_req[ports[i]] = '{
+          addr: SPM_WADDR_W'(words[i]),
+          write: 1'b1,
+          mask: mask,
+          data: data
+      };
+      port_spm_valid[ports[i]] = 1'b1;
+    end
+
+    // Assert reset 0.1 to 1.9 ns after a rising edge
+    @(posedge clk);
+    repeat ($urandom_range(0, 8)) @(posedge clk);
+    #(0.1 * $urandom_range(1, 19));
+    rst_n = 1'b0;
+    reset_time = cycle;
+    abandon_all();
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Judge each word
+    read_back(words);
+    foreach (cut[k]) begin
+      word_t data;
+      data = readback_data.exists(cut[k].word) ? readback_data[cut[k].word] : 'x;
+      if (data === cut[k].new_word) begin
+        cut_whole[cut[k].partial]++;
+      end else if (data === cut[k].old_word) begin
+        cut_none[cut[k].partial]++;
+      end else begin
+        fail($sformatf(
+             "word %0d cut by reset holds neither its old nor its new value (%s write)",
+             cut[k].word,
+             cut[k].partial ? "partial" : "full"
+             ));
+      end
+      image[cut[k].word] = data;
+    end
+  endtask
+
+  task automatic cut_phase(int rounds);
+    $display("[%0d] phase writes cut by reset, %0d rounds", cycle, rounds);
+    for (int round = 0; round < rounds; round++) begin
+      cut_round();
+      if (round % 50 == 49) check_all_words();
+    end
+    check_all_words();
+    $display(
+        "[%0d] cut writes: full %0d whole and %0d not at all, partial %0d whole and %0d not at all",
+        cycle, cut_whole[0], cut_none[0], cut_whole[1], cut_none[1]);
+    if (cut_whole[0] == 0 || cut_none[0] == 0 || cut_whole[1] == 0 || cut_none[1] == 0) begin
+      fail("the cuts did not reach both outcomes of full and partial writes");
+    end
+  endtask
+
   initial begin
     int phase_cycles;
+    int cut_rounds;
     cycle = 0;
     errors = 0;
     next_write_id = 0;
@@ -658,6 +821,10 @@ module dv_spm_tb;
     exact_latency = 1'b0;
     hot_pct = 0;
     reset_time = 0;
+    image_on = 1'b0;
+    readback_on = 1'b0;
+    cut_whole = '{default: 0};
+    cut_none = '{default: 0};
     for (int c = 0; c < CLASSES; c++) begin
       measure_min_wait[c] = 0;
       run_max_wait[c] = 0;
@@ -696,6 +863,7 @@ module dv_spm_tb;
 
     // Fill every word with full writes
     $display("[%0d] phase fill", cycle);
+    image_on = 1'b1;
     begin
       int next_word;
       next_word = 0;
@@ -717,6 +885,20 @@ module dv_spm_tb;
     end
     wait_idle(5000);
     $display("[%0d] fill done, %0d writes counted", cycle, writes_confirmed);
+    image_on = 1'b0;
+
+    // Writes cut by reset alone, when asked for
+    if ($value$plusargs("cut_rounds=%d", cut_rounds)) begin
+      cut_phase(cut_rounds);
+      $display("[%0d] end: %0d reads checked, %0d writes counted, %0d errors", cycle,
+               reads_checked, writes_confirmed, errors);
+      if (errors == 0 && reads_checked > 0) begin
+        $display("spm testbench PASSED");
+      end else begin
+        $error("spm testbench FAILED");
+      end
+      $finish;
+    end
 
     // Random traffic on every port
     $display("[%0d] phase random", cycle);

@@ -29,3 +29,12 @@ spm_full_FILES := $(SPM_TB_FILES)
 spm_full_PARAMS := BANKS=32 BANK_WORDS=1024
 spm_full_PLUSARGS := +cycles=3000
 spm_full_SEED := 37
+
+# Full and partial writes cut by a reset between clock edges, two macros a bank
+TESTS += spm_reset_cut
+spm_reset_cut_KIND := sv
+spm_reset_cut_TOP := dv_spm_tb
+spm_reset_cut_FILES := $(SPM_TB_FILES)
+spm_reset_cut_PARAMS := BANKS=8 BANK_WORDS=512
+spm_reset_cut_PLUSARGS := +cut_rounds=200
+spm_reset_cut_SEED := 5
