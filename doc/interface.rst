@@ -106,10 +106,11 @@ Clock and reset
 ``rst_n`` is asserted asynchronously and released through a two-stage
 synchronizer, so the logic leaves reset on the second rising edge of
 ``clk`` after ``rst_n`` rises. While reset is asserted, and until that
-edge, the master drives no ``awvalid``, ``wvalid`` or ``arvalid``, the
-AXI4-Lite slave holds ``awready``, ``wready`` and ``arready`` low and
-drives no ``bvalid`` or ``rvalid``, and ``irq`` is low. An access that is
-presented in the first cycle after that edge is accepted normally.
+edge, the master drives no ``awvalid``, ``wvalid`` or ``arvalid`` and
+holds ``rready`` and ``bready`` low, the AXI4-Lite slave holds ``awready``,
+``wready`` and ``arready`` low and drives no ``bvalid`` or ``rvalid``, and
+``irq`` is low. An access that is presented in the first cycle after that
+edge is accepted normally.
 
 Reset returns every register to its reset value and empties every queue,
 semaphore and engine. It does not clear the scratchpad, whose contents are
