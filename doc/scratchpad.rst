@@ -277,8 +277,11 @@ rises. A request presented from the second cycle on is accepted normally.
 Reset drops every request in the queues and every response still due, so
 no ``rvalid`` or ``wdone`` is given for a request accepted before reset.
 A write that was in flight at reset is either carried out whole or not at
-all. Reset does not clear the SRAM, and its contents after power-up are
-undefined.
+all. A full write or the merge half of a read-modify-write that the bank has
+already registered for its macro when reset is asserted is carried out whole
+at the next rising edge, and a read-modify-write whose merge half is still
+pending is not carried out at all. Reset does not clear the SRAM, and its
+contents after power-up are undefined.
 
 Verification
 ~~~~~~~~~~~~
@@ -303,6 +306,14 @@ Test                 Banks  Bank words  Operand   Engine    DMA       Seed
 In the class priority phase the testbench checks that no DMA read port is
 served ahead of a waiting operand or engine request until 4 cycles after
 acceptance, and no other lower-class port until 16 cycles at the head.
+
+A checker bound to every SRAM wrapper flags a macro input that moves
+between two rising edges of ``clk``. ``make test-spm_reset_cut`` asserts
+reset between clock edges while full and partial writes to distinct words
+are in flight (200 rounds, eight banks of two macros), then reads the words
+back and checks that each holds its old or its new value whole, and reads
+every word of the scratchpad after each 50 rounds to check that no other
+word changed.
 
 SymbiYosys proves the arbitration properties of one bank with PDR, so the
 proofs are unbounded. Run ``sby -f dv_spm_arb.sby TASK`` in
