@@ -36,6 +36,7 @@ $(foreach part,1 2,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,
   $(eval array_tile_sweep_$(part)_TIMEOUT := 900))
 $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
+$(eval $(call array_test,array_conv_wide,conv_wide_cout,40))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
 $(eval $(call array_test,array_abort,abort_mid_gemm,16))
 $(eval $(call array_test,array_reset,reset_mid_gemm,17))
@@ -52,6 +53,8 @@ array_out_mem_overlap_PARAMS := TRAINING=1
 $(eval $(call array_test,array_small,gemm_mxint8|gemm_formats|gemm_k_tail_e2m1_e5m2|conv_im2col|dwconv|abort_mid_gemm|reset_mid_gemm|drain_port_order,18))
 array_small_PARAMS := ROWS=4 COLS=2
 array_small_TIMEOUT := 900
+$(eval $(call array_test,array_conv_wide_small,conv_wide_cout,41))
+array_conv_wide_small_PARAMS := ROWS=4 COLS=2
 
 # The start fill of a job from an idle array under scratchpad stalls
 $(eval $(call array_test,array_start_fill,start_fill,39))
