@@ -51,6 +51,7 @@ $(eval $(call top_test,top_gemm_mxint8,gemm_mxint8,108,0,$(TOP_REDUCED),$(TOP_RE
 $(eval $(call top_test,top_gemm_formats,gemm_formats,109,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
 $(eval $(call top_test,top_gemm_rate,gemm_rate,111,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV)))
 top_reset_RANDOM_INIT := $(TOP_RANDOM_ALL)
+top_reset_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
 top_gemm_mxint8_RANDOM_INIT := $(TOP_RANDOM_ALL)
 
 # Reduced training build
@@ -152,6 +153,7 @@ top_random_shipped_TIMEOUT := 1200
 define top_reset_test
 $(call top_test,$1,reset_sequences,$2,$3,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
 $1_MODULE := test_top_reset
+$1_FILES := $(TOP_TEST_FILES) dv/bind/top/top_bind.f
 $1_RANDOM_INIT := $(TOP_RANDOM_ALL)
 endef
 $(eval $(call top_reset_test,top_reset_inference,301,0))
