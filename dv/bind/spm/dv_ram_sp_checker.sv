@@ -11,30 +11,27 @@ module dv_ram_sp_checker #(
     input logic [ WIDTH-1:0] ram_wdata
 );
 
-  realtime edge_time;
-  realtime change_time;
-  bit      clocked;
+  realtime edge_time = 0;
+  realtime change_time = 0;
 
   // Note when a macro input last moved
   always @(ram_ce or ram_we or ram_addr or ram_wdata) begin
     change_time = $realtime;
   end
 
-  // Flag a move since the previous rising edge that no edge made. The check
-  // runs ahead of the flops of this edge, so their moves count for the next.
+  // Flag a move since the previous rising edge, or after time 0 before the
+  // first, that no edge made. The check runs ahead of the flops of this
+  // edge, so their moves count for the next.
   always @(posedge clk) begin
-    if (clocked) begin
-      a_pins_on_edges :
-      assert (change_time <= edge_time)
-      else
-        $error(
-            "macro inputs moved at %0t, between the rising edges at %0t and %0t",
-            change_time,
-            edge_time,
-            $realtime
-        );
-    end
-    clocked   = 1'b1;
+    a_pins_on_edges :
+    assert (change_time <= edge_time)
+    else
+      $error(
+          "macro inputs moved at %0t, between the rising edges at %0t and %0t",
+          change_time,
+          edge_time,
+          $realtime
+      );
     edge_time = $realtime;
   end
 
