@@ -383,5 +383,5 @@ $(addprefix gate-test-,$(GATE_RUNS)): gate-test-%: gate-synth
 # Start from unknown flops, SRAM words and inputs
 gate-reset: gate-synth
 	@rm -rf $(GATE_RESET) && mkdir -p $(GATE_RESET)
-	@$(call gate_sim,gate-reset,dv_gate_reset_tb,dv/tests/gate/dv_gate_reset_tb.sv +sram_x,$(GATE_RESET_SEED),$(GATE_RESET))
+	@$(call gate_sim,gate-reset,dv_gate_reset_tb,dv/bind/spm/dv_ram_sp_checker.sv dv/tests/gate/gate_ram_bind.sv dv/tests/gate/dv_gate_reset_tb.sv +sram_x,$(GATE_RESET_SEED),$(GATE_RESET))
 	@grep -q '^PASS' $(GATE_RESET)/sim.log || { echo "gate-reset: no PASS line, see $(GATE_RESET)/sim.log"; exit 1; }
