@@ -21,6 +21,10 @@ module dv_gate_job_tb;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [REG_DATA_W-1:0] STATUS_JOB_ACTIVE = 32'h4;
 
+  // Exit code of a check whose data checks all passed and whose rate figures
+  // missed, each named on a line of the +rate_misses file
+  localparam int CHECK_RATE_MISS = 3;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   longint unsigned cycle = 0;
@@ -197,11 +201,32 @@ module dv_gate_job_tb;
     if (marks_file != 0) $fdisplay(marks_file, "J %0d %0d", expected_head, u_mem.cycle);
   endtask
 
+  // Report each missed rate figure as an error of its own
+  task automatic report_rate_misses(input string path);
+    int misses_file, count;
+    string line;
+    count = 0;
+    misses_file = $fopen(path, "r");
+    if (misses_file != 0) begin
+      while ($fgets(
+          line, misses_file
+      ) != 0) begin
+        if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+        if (line.len() == 0) continue;
+        $error("RATE MISS: %s", line);
+        count++;
+      end
+      $fclose(misses_file);
+    end
+    if (count == 0) $error("check reported a rate miss but %s names none", path);
+  endtask
+
   // Run the job and dump the result
   initial begin
     string mem_path, regs_path, dump_path;
     int regs_file, dump_file;
-    string kind, command, marks_path;
+    string kind, command, marks_path, misses_path;
+    int check_status;
     logic [REG_ADDR_W-1:0] addr;
     logic [REG_DATA_W-1:0] value;
     logic [REG_ADDR_W-1:0] read_back[$];
@@ -291,7 +316,12 @@ module dv_gate_job_tb;
     if ($value$plusargs("check=%s", command)) begin
       $fflush();
       $display("check: %s", command);
-      if ($system(command) != 0) $error("check failed: %s", command);
+      check_status = $system(command);
+      if (check_status == CHECK_RATE_MISS && $value$plusargs("rate_misses=%s", misses_path)) begin
+        report_rate_misses(misses_path);
+      end else if (check_status != 0) begin
+        $error("check failed: %s", command);
+      end
     end
     $finish;
   end

@@ -53,9 +53,29 @@ def shipped_size(seed):
                            rng=random.Random(seed))
 
 
+# Exit code of a check that passed every data check and missed only rate figures
+RATE_MISS_EXIT = 3
+RATE_MISSES = "rate_misses.txt"
+
+
+class RateMiss(Exception):
+    """Rate figures missed by a job whose every data check passed, one message each."""
+
+    def __init__(self, misses):
+        super().__init__("; ".join(misses))
+        self.misses = misses
+
+
 def expect(condition, text):
     if not condition:
         raise TestFailure(text)
+
+
+def judge_rates(figures):
+    """Raise RateMiss with the message of every (met, message) figure that is not met."""
+    misses = [text for met, text in figures if not met]
+    if misses:
+        raise RateMiss(misses)
 
 
 class Job:
@@ -128,7 +148,7 @@ class Job:
 
 def prepare(job, out):
     """Write the start image, the register program and the registers to read back."""
-    for stale in ("dump.txt", "activity.txt", "marks.txt"):
+    for stale in ("dump.txt", "activity.txt", "marks.txt", RATE_MISSES):
         (out / stale).unlink(missing_ok=True)
     with open(out / "mem.hex", "w") as handle:
         for line, data in sorted(job.image.lines.items()):
@@ -290,10 +310,12 @@ def check_target4(job, dump, activity):
     if job.kind == "tiled":
         report_tiles(job, steps, activity.reads, first_read)
     expect(len(steps) == job.ideal, f"{len(steps)} K-steps, expected {job.ideal}")
+
+    # Judge the rate once every data check has passed
     if job.sparse:
-        expect(span <= SPARSE_LIMIT, f"the sparse job took {span} cycles, {span - SPARSE_LIMIT} over its limit of {SPARSE_LIMIT}")
+        judge_rates([(span <= SPARSE_LIMIT, f"sparse target-4 cycles {span}, {span - SPARSE_LIMIT} over the limit of {SPARSE_LIMIT}")])
     else:
-        expect(utilization >= TARGET, f"MXFP8 utilization {100 * utilization:.1f}% is below the {100 * TARGET:.0f}% of target 4")
+        judge_rates([(utilization >= TARGET, f"target-4 utilization {100 * utilization:.1f}% under the {100 * TARGET:.0f}% target")])
 
 
 def check_under_gemm(job, activity, marks):
@@ -322,13 +344,16 @@ def check_under_gemm(job, activity, marks):
         log.info("GEMM %s: %d idle cycles between K-steps in %d gaps, longest (cycles, from cycle): %s", name,
                  steps[-1] - steps[0] + 1 - len(steps), len(idle), idle[:LONGEST_IDLE])
     expect(beats[0] > shared_steps[0] and beats[-1] < shared_steps[-1], "the loads did not run inside the GEMM")
-    expect(load_rate >= LOAD_RATE, f"DMA loads beside the GEMM reach {load_rate:.3f} beats per cycle, below {LOAD_RATE}")
-    expect(shared_busy >= alone_busy and window_busy >= alone_busy,
-           f"array busy drops from {alone_busy:.4f} alone to {shared_busy:.4f} ({window_busy:.4f} within the loads)")
+    judge_rates([
+        (load_rate >= LOAD_RATE, f"load rate beside the GEMM {load_rate:.3f} beats per cycle, under {LOAD_RATE}"),
+        (shared_busy >= alone_busy and window_busy >= alone_busy,
+         f"array busy beside the loads {shared_busy:.4f} ({window_busy:.4f} within the loads) under {alone_busy:.4f} alone"),
+    ])
 
 
 def check(job, out):
     """Compare the dump with the model, then judge the rates from the probe's events."""
+    (out / RATE_MISSES).unlink(missing_ok=True)
     dump = Dump(out / "dump.txt")
     activity = Activity(out / "activity.txt")
     check_results(job, dump)
@@ -357,6 +382,13 @@ def main():
     except TestFailure as failure:
         log.error("FAIL: %s", failure)
         return 1
+
+    # Hand each missed figure to the testbench, which reports it as a rate miss
+    except RateMiss as miss:
+        for text in miss.misses:
+            log.error("RATE MISS: %s", text)
+        (args.out / RATE_MISSES).write_text("".join(f"{text}\n" for text in miss.misses))
+        return RATE_MISS_EXIT
     log.info("%s: PASS", args.step)
     return 0
 

@@ -6,7 +6,9 @@
 # lays out each ring with the code of the cocotb tests (make perf-cocotb-<test>
 # runs those), and checks the dump and the probe's events against the model
 # and the targets. The testbench runs it before and after the simulation, so
-# that the simulator's exit code carries the result.
+# that the simulator's exit code carries the result. The rates are judged only
+# once every data check has passed, and each missed figure is written to
+# rate_misses.txt, which the testbench reports as a RATE MISS error.
 PERF_FILES = rtl/top/top.f $(TOP_TEST_BINDS) dv/tests/perf/dv_perf_probe.sv dv/tests/perf/perf_bind.sv \
   dv/tests/gate/dv_gate_axi_mem.sv dv/tests/gate/dv_gate_job_tb.sv
 perf_job = env PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests/gate:$(CURDIR)/dv/tests/top \
@@ -29,6 +31,7 @@ $1_RANDOM_INIT = $$(TOP_RANDOM_INIT)
 $1_TIMEOUT := 1800
 $1_PLUSARGS = +early_reset=1 $4 +mem=$$(call test_out,$1)/mem.hex +regs=$$(call test_out,$1)/regs.txt \
   +dump=$$(call test_out,$1)/dump.txt +activity=$$(call test_out,$1)/activity.txt +marks=$$(call test_out,$1)/marks.txt \
+  +rate_misses=$$(call test_out,$1)/rate_misses.txt \
   '+prepare=$$(call perf_job,prepare,$2,$$(call test_out,$1),$3)' '+check=$$(call perf_job,check,$2,$$(call test_out,$1),$3)'
 endef
 
