@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import resource
 import signal
 import subprocess
@@ -13,25 +14,47 @@ from pathlib import Path
 
 KINDS = ("cocotb", "sv", "pytest")
 RESULT_KINDS = ("cocotb", "pytest")
+KINDS_SIMULATED = ("cocotb", "sv")
 CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
 
 # A run limit under this multiple of the run's CPU time is flagged
 LIMIT_MARGIN = 4
 
 
+class KnownIssue:
+    """A listed test: the failure messages it may show, and the reason."""
+
+    def __init__(self, pattern, reason):
+        self.pattern = re.compile(pattern)
+        self.reason = reason
+
+    def allows(self, failure):
+        """A failure is allowed when its message matches the pattern from its start
+        and it does not come from a bound checker."""
+        where, message = failure
+        return "/dv/bind/" not in f"/{where}" and self.pattern.match(message) is not None
+
+
 def read_known(path):
-    """Return {test: reason} from the known-issues list, or raise ValueError."""
+    """Return {test: KnownIssue} from the known-issues list, or raise ValueError."""
     known = {}
     if not path or not Path(path).exists():
         return known
+    form = re.compile(r'^(\S+)\s+"([^"]+)"\s+(\S.*)$')
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        parts = text.split(None, 1)
-        if len(parts) < 2:
-            raise ValueError(f"{path}:{number}: '{parts[0]}' has no reason")
-        known[parts[0]] = parts[1]
+        match = form.match(text)
+        if not match:
+            raise ValueError(f"{path}:{number}: expected a test name, its allowed failure in double quotes and a reason")
+        name, pattern, reason = match.groups()
+        if name in known:
+            raise ValueError(f"{path}:{number}: {name} is listed twice")
+        try:
+            known[name] = KnownIssue(pattern, reason)
+        except re.error as error:
+            raise ValueError(f"{path}:{number}: the pattern of {name} is not a regular expression: {error}") from None
     return known
 
 
@@ -109,7 +132,7 @@ def notable_lines(log, limit=10):
 
 
 def read_results(path):
-    """Return (ran, failed test names, skipped) from a cocotb results file."""
+    """Return (ran, failed cases as (name, message), skipped) from a results file."""
     root = ET.parse(path).getroot()
     ran, skipped, failed = 0, 0, []
     for case in root.iter("testcase"):
@@ -117,9 +140,29 @@ def read_results(path):
             skipped += 1
             continue
         ran += 1
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(case.get("name"))
+        for element in case.findall("failure") + case.findall("error"):
+            message = element.get("message") or (element.text or "").strip()
+            failed.append((case.get("name"), message))
     return ran, failed, skipped
+
+
+def simulator_failures(log, pattern):
+    """Return the error lines of a simulator log as (file:line, message).
+
+    The pattern comes from the simulator's command lines and has the groups
+    file, line and message.
+    """
+    failures = []
+    try:
+        lines = Path(log).read_text(errors="replace").splitlines()
+    except OSError:
+        return failures
+    for line in lines:
+        match = pattern.match(line)
+        if match:
+            where = f"{match['file']}:{match['line']}" if match["file"] else ""
+            failures.append((where, match["message"]))
+    return failures
 
 
 def check_fields(args):
@@ -183,19 +226,30 @@ def build(args, out, cpu):
     return None, "", None
 
 
+class Outcome:
+    """A test's status and reason, and what the run showed for a known-issue judgement."""
+
+    def __init__(self, status, reason, log=None, ended=False, failures=()):
+        self.status = status
+        self.reason = reason
+        self.log = log
+        self.ended = ended
+        self.failures = list(failures)
+
+
 def simulate(args, out, cpu):
-    """Build and run one test; return (status, reason, log)."""
+    """Build and run one test; return its Outcome."""
     sim_log = out / "sim.log"
 
     # Build
     status, reason, log = build(args, out, cpu)
     if status:
-        return status, reason, log
+        return Outcome(status, reason, log)
 
     # Run
     code, cpu.run = run_script(out / "run.sh", sim_log, args.timeout)
     if code is None:
-        return "TIMEOUT", f"run passed the {args.timeout:g} s limit after {cpu.run:.1f} s of cpu", sim_log
+        return Outcome("TIMEOUT", f"run passed the {args.timeout:g} s limit after {cpu.run:.1f} s of cpu", sim_log)
 
     # Read the results file of a Python testbench
     ran, failed, skipped = 0, [], 0
@@ -204,28 +258,73 @@ def simulate(args, out, cpu):
         try:
             ran, failed, skipped = read_results(results)
         except ET.ParseError as error:
-            return "ERROR", f"unreadable results file: {error}", sim_log
-    failures = f"{len(failed)} of {ran} failed: {' '.join(failed)}" if failed else ""
-    if code != 0:
-        detail = f"; {failures}" if failures else ""
-        return "FAIL", f"exited with {code}{detail}, see {sim_log}", sim_log
+            return Outcome("ERROR", f"unreadable results file: {error}", sim_log)
+    failed_names = list(dict.fromkeys(name for name, _ in failed))
+    failures = f"{len(failed_names)} of {ran} failed: {' '.join(failed_names)}" if failed else ""
+
+    # Collect every failure the run shows. An exit code that no simulator
+    # error explains is a failure of its own, which no known issue allows.
+    shown = list(failed)
+    if args.kind in KINDS_SIMULATED:
+        try:
+            shown += simulator_failures(sim_log, re.compile(args.error_lines)) if args.error_lines else \
+                [("", "no error line pattern for this simulator, so its log cannot be judged")]
+        except re.error as error:
+            shown.append(("", f"the error line pattern is not a regular expression: {error}"))
+    if code != 0 and len(shown) == len(failed) and args.kind in KINDS_SIMULATED:
+        shown.append(("", f"exited with {code} and no error line"))
 
     # Check the end of the run
-    check = out / "check.sh"
-    if check.exists() and check.read_text().strip():
-        if subprocess.run(["bash", str(check)], check=False).returncode != 0:
-            return "FAIL", f"testbench did not reach its end, see {sim_log}", sim_log
+    if args.kind in RESULT_KINDS:
+        ended = results.exists() and ran > 0
+    else:
+        check = out / "check.sh"
+        ended = check.exists() and bool(check.read_text().strip()) and \
+            subprocess.run(["bash", str(check)], check=False).returncode == 0
+
+    def outcome(status, text):
+        return Outcome(status, text, sim_log if status != "PASS" else None, ended, shown)
+
+    if code != 0:
+        detail = f"; {failures}" if failures else ""
+        return outcome("FAIL", f"exited with {code}{detail}, see {sim_log}")
+    if not ended and args.kind not in RESULT_KINDS:
+        return outcome("FAIL", f"testbench did not reach its end, see {sim_log}")
 
     # Judge by the results, since a failed cocotb test leaves the exit code at 0
     if args.kind in RESULT_KINDS:
         if not results.exists():
-            return "ERROR", f"no results file, see {sim_log}", sim_log
+            return outcome("ERROR", f"no results file, see {sim_log}")
         if failed:
-            return "FAIL", failures, sim_log
+            return outcome("FAIL", failures)
         if ran == 0:
-            return "ERROR", f"no test ran ({skipped} skipped)", sim_log
-        return "PASS", f"{ran} tests" + (f", {skipped} skipped" if skipped else ""), None
-    return "PASS", "testbench finished", None
+            return outcome("ERROR", f"no test ran ({skipped} skipped)")
+        return outcome("PASS", f"{ran} tests" + (f", {skipped} skipped" if skipped else ""))
+    return outcome("PASS", "testbench finished")
+
+
+def first_line(text):
+    return text.splitlines()[0] if text.strip() else "(no message)"
+
+
+def judge_known(issue, outcome):
+    """Return (status, reason) of a listed test.
+
+    It is KNOWN only if it ran to its end, failed, and every failure it shows
+    is one that its line allows. A listed test that passes keeps PASS.
+    """
+    if outcome.status != "FAIL":
+        return outcome.status, outcome.reason
+    if not outcome.ended:
+        return "FAIL", f"{outcome.reason}; it did not run to its end, which its known issue does not allow"
+    if not outcome.failures:
+        return "FAIL", f"{outcome.reason}; no failure message to judge against its known issue"
+    others = [failure for failure in outcome.failures if not issue.allows(failure)]
+    if others:
+        where, message = others[0]
+        first = f"{where}: {first_line(message)}" if where else first_line(message)
+        return "FAIL", f"{outcome.reason}; {len(others)} of {len(outcome.failures)} failures not allowed by its known issue, first {first}"
+    return "KNOWN", f"every failure ({len(outcome.failures)}) allowed by its known issue, first {first_line(outcome.failures[0][1])}"
 
 
 def command_build(args):
@@ -255,27 +354,33 @@ def command_run(args):
     (out / "status").unlink(missing_ok=True)
     start, cpu = time.monotonic(), Cpu()
     print(f"RUN   {args.name}", flush=True)
-    status, reason, log = simulate(args, out, cpu)
+    outcome = simulate(args, out, cpu)
     seconds = time.monotonic() - start
+
+    # Judge a listed test by the failures its line allows
+    try:
+        known, list_error = read_known(args.known), None
+    except ValueError as error:
+        known, list_error = {}, error
+    issue = known.get(args.name)
+    status, reason = judge_known(issue, outcome) if issue else (outcome.status, outcome.reason)
+
     (out / "status").write_text(f"{status} {reason}\n")
     (out / "seconds").write_text(f"{seconds:.1f} {cpu.total:.1f} {cpu.run:.1f} {args.timeout:g}\n")
     figures = f"{seconds:.1f} s, cpu {cpu.total:.1f} s; {limit_note(args.timeout, cpu.run)}"
+    if list_error:
+        print(f"ERROR {list_error}", flush=True)
 
-    try:
-        known = read_known(args.known)
-    except ValueError as error:
-        print(f"ERROR {error}")
-        known = {}
     if status == "PASS":
-        note = "; listed as a known issue, remove it from the list" if args.name in known else ""
-        print(f"PASS  {args.name} ({reason}, {figures}{note})", flush=True)
-        return 0
-    if log and args.name not in known:
-        for line in notable_lines(log):
+        stale = f"; its line in {args.known} is stale, so remove it" if issue else ""
+        print(f"PASS  {args.name} ({reason}, {figures}{stale})", flush=True)
+        return 1 if (issue or list_error) and not args.no_fail else 0
+    if status == "KNOWN":
+        print(f"KNOWN {args.name} ({reason}, {figures}; known issue: {issue.reason})", flush=True)
+        return 1 if list_error and not args.no_fail else 0
+    if outcome.log:
+        for line in notable_lines(outcome.log):
             print(f"      {args.name}: {line}")
-    if args.name in known:
-        print(f"KNOWN {args.name} ({status}: {reason}; known issue: {known[args.name]})", flush=True)
-        return 0
     print(f"{status:<5} {args.name} ({reason}, {figures})", flush=True)
     return 0 if args.no_fail else 1
 
@@ -298,7 +403,7 @@ def command_summary(args):
         return 1
 
     passed, failed, known_failed = 0, 0, 0
-    tight = []
+    tight, stale = [], []
     print("Summary:")
     for name in args.tests:
         status_file = Path(args.out) / name / "status"
@@ -313,12 +418,16 @@ def command_summary(args):
             note = limit_note(*limit)
             if limit[1] > 0 and limit[0] < LIMIT_MARGIN * limit[1]:
                 tight.append(name)
-        if status == "PASS":
+        if status == "PASS" and name in known:
+            failed += 1
+            stale.append(name)
+            print(f"  STALE {name} (passed, but {args.known} lists it; {note})")
+        elif status == "PASS":
             passed += 1
             print(f"  PASS  {name} ({note})")
-        elif name in known:
+        elif status == "KNOWN" and name in known:
             known_failed += 1
-            print(f"  KNOWN {name} ({known[name]}; {note})")
+            print(f"  KNOWN {name} ({known[name].reason}; {note})")
         else:
             failed += 1
             print(f"  {status:<5} {name} ({reason}; {note})")
@@ -332,7 +441,9 @@ def command_summary(args):
     if not args.tests:
         print("No test is registered.")
     if known_failed:
-        print(f"{known_failed} known issues ran and failed as listed in {args.known}")
+        print(f"{known_failed} known issues ran and failed only as {args.known} allows")
+    if stale:
+        print(f"{len(stale)} tests listed in {args.known} passed, so their lines are stale: {' '.join(stale)}")
     if tight:
         print(f"{len(tight)} run limits under {LIMIT_MARGIN}x the run's cpu time: {' '.join(tight)}")
     print(f"{passed} passed, {failed} failed")
@@ -353,6 +464,7 @@ def main():
     run.add_argument("--timeout", type=float, default=300, help="run limit in seconds")
     run.add_argument("--build-timeout", type=float, default=900, help="build limit in seconds")
     run.add_argument("--known", default="")
+    run.add_argument("--error-lines", default="", help="regular expression of the simulator's error lines")
     run.add_argument("--no-fail", action="store_true", help="exit 0 whatever the result")
     run.add_argument("--build-only", action="store_true", help="build the test and write no result")
     run.add_argument("--prebuilt", action="store_true", help="skip the build, which make has run ahead")

@@ -13,18 +13,12 @@ import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
+# Judge listed tests with the test runner's own reading of the known-issues list
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from run_test import read_known
+
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "enabled"]
 SKIPPED = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
-
-
-def read_known(path):
-    known = set()
-    if path and Path(path).exists():
-        for line in Path(path).read_text().splitlines():
-            text = line.strip()
-            if text and not text.startswith("#"):
-                known.add(text.split()[0])
-    return known
 
 
 def copy_tree(target):
@@ -144,15 +138,22 @@ def failed_cases(root, test):
     return failed, stopped
 
 
-def mutate(row, timeout, work, settings):
-    """Run one mutant; return (row, outcome, reason)."""
+def mutate(row, timeout, work, settings, listed):
+    """Run one mutant; return (row, outcome, reason).
+
+    A listed test runs to its end, because the runner judges every failure it
+    shows against its known issue, and a run stopped at its first failure
+    would show a failure that no line allows.
+    """
     root = work / row["id"]
     copy_tree(root)
     complaint = apply(row, root)
     if complaint:
         return row, "SURVIVED", f"not applied: {complaint}"
-    status, reason, cpu = run_test(root, row["test"], timeout, settings, first_failure=True)
+    status, reason, cpu = run_test(root, row["test"], timeout, settings, first_failure=not listed)
     reason += f"; cpu {cpu:.1f} s"
+    if status == "KNOWN":
+        return row, "SURVIVED", f"{row['test']} failed only as its known issue allows; {reason}"
     if status == "FAIL":
         failed, stopped = failed_cases(root, row["test"])
         if stopped:
@@ -218,14 +219,16 @@ def main():
         return 0
 
     # Refuse rows that cannot be judged
-    known = read_known(args.known)
+    try:
+        known = read_known(args.known)
+    except ValueError as error:
+        print(f"mutants: {error}")
+        return 1
     outcomes = []
     runnable = []
     for row in enabled:
         if not row["test"]:
             outcomes.append((row, "SURVIVED", "no test named"))
-        elif row["test"] in known:
-            outcomes.append((row, "SURVIVED", f"{row['test']} is a known issue"))
         else:
             runnable.append(row)
 
@@ -238,15 +241,17 @@ def main():
     for test in tests:
         status, reason = clean[test]
         print(f"mutants: baseline {test}: {status} {reason}")
-    for row in [row for row in runnable if clean[row["test"]][0] != "PASS"]:
+    # A listed test's unmutated run must fail only as its line allows, or pass
+    usable = ("PASS", "KNOWN")
+    for row in [row for row in runnable if clean[row["test"]][0] not in usable]:
         outcomes.append((row, "SURVIVED", f"{row['test']} fails without the mutant"))
-    runnable = [row for row in runnable if clean[row["test"]][0] == "PASS"]
+    runnable = [row for row in runnable if clean[row["test"]][0] in usable]
 
     # Run the mutants
     for row, outcome, reason in outcomes:
         print(f"{outcome:<8} {row['id']} {row['file']}:{row['line']} ({reason})", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutate, row, args.timeout, work, settings) for row in runnable]
+        futures = [pool.submit(mutate, row, args.timeout, work, settings, row["test"] in known) for row in runnable]
         for future in as_completed(futures):
             row, outcome, reason = future.result()
             outcomes.append((row, outcome, reason))
