@@ -85,6 +85,8 @@ poppy_build_sv = poppy sim --lint-only $(poppy_common)
 poppy_run_sv = poppy sim $(poppy_common) $(poppy_random_init) $(poppy_first_error) --seed $(call test_seed,$1) \
   --status $(call test_out,$1)/sim.status --status-ended $($1_PLUSARGS)
 poppy_check_sv = grep -q '^finish' $(call test_out,$1)/sim.status
+# Lines of $error, $fatal and failed assertions, with the groups that the runner reads
+poppy_error_lines = ^(ERROR|FATAL): ((?P<file>[^ :]+):(?P<line>[0-9]+): )?(?P<message>.*)$$
 
 poppy_build_cocotb = poppy sim --lint-only $(poppy_common)
 poppy_run_cocotb = $(cocotb_env) poppy sim $(poppy_common) $(poppy_random_init) $(poppy_first_error) \
@@ -116,6 +118,7 @@ verilator_build_sv = mkdir -p $(BUILD)/verilator && $(verilator_lock) verilator 
   --build-jobs $(VERILATOR_BUILD_JOBS) --x-initial unique $(verilator_common)
 verilator_run_sv = $(verilator_dir)/V$($1_TOP) $(verilator_plusargs)
 verilator_check_sv = grep -q 'Verilog [$$]finish' $(call test_out,$1)/sim.log
+verilator_error_lines = ^(\[[0-9]+\] )?%(Error|Fatal): ((?P<file>[^ :]+):(?P<line>[0-9]+): )?(Assertion failed in [^ ]+: )?(?P<message>.*)$$
 
 # A cocotb model makes public only the parameters and what its testbench
 # reaches below the top, as the configuration file of the top lists it.
@@ -151,6 +154,6 @@ sim_script = $(if $(filter pytest,$($1_KIND)),$(call pytest_$2,$1), \
 define sim_test
 $(shell mkdir -p $(call test_out,$1))$(file >$(call test_out,$1)/build.sh,$(call sim_script,$1,build))$(file >$(call test_out,$1)/run.sh,$(call sim_script,$1,run))$(file >$(call test_out,$1)/check.sh,$(call sim_script,$1,check))$(PYTHON) dv/run_test.py run --out $(call test_out,$1) --name $1 \
   --kind '$($1_KIND)' --top '$($1_TOP)' --module '$($1_MODULE)' --files '$($1_FILES)' \
-  --known $(KNOWN_ISSUES) $(if $(filter verilator,$(SIM)),--build-timeout $(VERILATOR_BUILD_TIMEOUT) \
+  --known $(KNOWN_ISSUES) --error-lines '$($(SIM)_error_lines)' $(if $(filter verilator,$(SIM)),--build-timeout $(VERILATOR_BUILD_TIMEOUT) \
   --timeout $(shell expr $(call test_timeout,$1) \* $(VERILATOR_TIMEOUT_SCALE)),--timeout $(call test_timeout,$1))
 endef
