@@ -61,6 +61,30 @@ def read_exclusions(path):
     return rules
 
 
+def unit_of(path):
+    """Unit of an RTL file (rtl/<unit>/) or of a checker or cover module (dv/bind/<unit>/)."""
+    parts = path.split("/")
+    if parts[0] == "rtl" and len(parts) > 2:
+        return parts[1]
+    if parts[:2] == ["dv", "bind"] and len(parts) > 3:
+        return parts[2]
+    return parts[0]
+
+
+def declared_covers(units):
+    """Covergroup names, and files with cover property statements, of the bound modules."""
+    groups, files = set(), set()
+    for source in sorted((ROOT / "dv" / "bind").rglob("*.sv")):
+        path = source.relative_to(ROOT).as_posix()
+        if units and unit_of(path) not in units:
+            continue
+        text = source.read_text()
+        groups.update(re.findall(r"^\s*covergroup\s+(\w+)", text, re.MULTILINE))
+        if re.search(r"\bcover\s+property\b", text):
+            files.add(path)
+    return groups, files
+
+
 def statement_lines(spec, line):
     """Source lines of a block point, from its list such as '2,4-5'."""
     numbers = []
@@ -79,8 +103,12 @@ def main():
     parser.add_argument("--build", required=True, help="build folder of the coverage regression")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0, help="line and branch target in percent")
+    parser.add_argument("--units", default="",
+                        help="judge only these units' files and exclusions (names separated by commas), "
+                             "for a run of their own tests")
     parser.add_argument("tests", nargs="+", help="tests whose coverage is merged")
     args = parser.parse_args()
+    units = set(filter(None, args.units.split(",")))
 
     build = Path(args.build)
     out = build / "coverage"
@@ -115,31 +143,49 @@ def main():
         return 1
 
     rules = read_exclusions(args.exclusions)
+    judged_rules = [rule for rule in rules if not units or unit_of(rule[0]) in units]
     used_rules = set()
 
-    # Fold instances of one source point together
+    def excluded_by(path, line):
+        rule = next((r for r in judged_rules if r[0] == path and r[1] <= line <= r[2]), None)
+        if rule is not None:
+            used_rules.add(rule[4])
+        return rule is not None
+
+    # Fold instances of one source point together. Covergroup bins and cover
+    # properties are excluded by the file and line of their declaration.
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     bins = collections.defaultdict(int)
+    bin_places = {}
     covers = collections.defaultdict(int)
-    excluded = 0
+    excluded, excluded_covers = 0, 0
+    seen_groups, seen_cover_files = set(), set()
     for fields, count in read_points(merged):
         kind = fields.get("t", "")
-        if kind == "covergroup":
-            bins[fields.get("h", "")] += count
-            continue
         path = source_path(fields.get("f", ""))
-        if path is None:
+        if path is None or (units and unit_of(path) not in units):
+            continue
+        line = int(fields.get("l", 0))
+        if kind == "covergroup":
+            name = fields.get("h", "")
+            seen_groups.add(name.split(".")[0])
+            if excluded_by(path, line):
+                excluded_covers += 1
+            else:
+                bins[name] += count
+                bin_places[name] = (path, line)
             continue
         if kind == "user":
-            covers[(path, int(fields.get("l", 0)), fields.get("o", ""), fields.get("h", ""))] += count
+            seen_cover_files.add(path)
+            if excluded_by(path, line):
+                excluded_covers += 1
+            else:
+                covers[(path, line, fields.get("o", ""), fields.get("h", ""))] += count
             continue
         if not path.startswith("rtl/"):
             continue
-        line = int(fields.get("l", 0))
-        rule = next((r for r in rules if r[0] == path and r[1] <= line <= r[2]), None)
-        if rule is not None:
-            used_rules.add(rule[4])
+        if excluded_by(path, line):
             excluded += 1
             continue
         point = (path, line, fields.get("n", ""))
@@ -153,15 +199,10 @@ def main():
             branches[point] += count
 
     # Sum per unit
-    def unit_of(point):
-        parts = point[0].split("/")
-        return parts[1] if len(parts) > 2 else parts[0]
-
-    units = sorted({unit_of(p) for p in list(lines) + list(branches)})
     rows = []
-    for unit in units + ["all"]:
-        unit_lines = [c for p, c in lines.items() if unit in ("all", unit_of(p))]
-        unit_branches = [c for p, c in branches.items() if unit in ("all", unit_of(p))]
+    for unit in sorted({unit_of(p[0]) for p in list(lines) + list(branches)}) + ["all"]:
+        unit_lines = [c for p, c in lines.items() if unit in ("all", unit_of(p[0]))]
+        unit_branches = [c for p, c in branches.items() if unit in ("all", unit_of(p[0]))]
         line_hit = sum(1 for c in unit_lines if c)
         branch_hit = sum(1 for c in unit_branches if c)
         rows.append((unit, line_hit, len(unit_lines), branch_hit, len(unit_branches)))
@@ -171,7 +212,11 @@ def main():
     for unit, line_hit, line_total, branch_hit, branch_total in rows:
         report.append(f"{unit:10} {line_hit:7d} / {line_total:6d} {percent(line_hit, line_total):6.1f}% "
                       f"{branch_hit:7d} / {branch_total:6d} {percent(branch_hit, branch_total):6.1f}%")
-    report.append(f"{excluded} points excluded by {len(used_rules)} of {len(rules)} rules in {args.exclusions}")
+    report.append(f"{excluded} line and branch points and {excluded_covers} cover points excluded by {len(used_rules)} "
+                  f"of {len(judged_rules)} rules in {args.exclusions}")
+    if units:
+        report.append(f"judged units: {' '.join(sorted(units))}; {len(rules) - len(judged_rules)} rules of other units "
+                      f"not judged")
 
     # List what no test reached
     uncovered_lines = sorted({(p[0], p[1]) for p, c in lines.items() if not c})
@@ -198,7 +243,7 @@ def main():
         handle.write("# branches\n")
         handle.writelines(f"{f}:{l}\n" for f, l in uncovered_branches)
         handle.write("# covergroup bins\n")
-        handle.writelines(f"{h}\n" for h in missed_bins)
+        handle.writelines(f"{bin_places[h][0]}:{bin_places[h][1]} {h}\n" for h in missed_bins)
         handle.write("# cover properties\n")
         handle.writelines(f"{f}:{l} {h}\n" for f, l, o, h in missed_covers)
     (out / "report.txt").write_text("\n".join(report) + "\n")
@@ -207,9 +252,22 @@ def main():
           f"{len(missed_bins)} covergroup bins and {len(missed_covers)} cover properties not hit, "
           f"listed in {out / 'uncovered.txt'}")
 
-    for rule in rules:
+    # Judge the cover points and the exclusions
+    for name in missed_bins:
+        failures.append(f"covergroup bin {name} ({bin_places[name][0]}:{bin_places[name][1]}) not hit")
+    for path, line, _, name in missed_covers:
+        failures.append(f"cover property {name} ({path}:{line}) not hit")
+    for rule in judged_rules:
         if rule[4] not in used_rules:
-            print(f"coverage: exclusion on line {rule[4]} of {args.exclusions} matches no point")
+            failures.append(f"exclusion on line {rule[4]} of {args.exclusions} ({rule[0]}:{rule[1]}"
+                            f"{'-' + str(rule[2]) if rule[2] != rule[1] else ''}) matches no point")
+
+    # Fail on bound cover modules that left no data
+    declared_groups, cover_files = declared_covers(units)
+    for group in sorted(declared_groups - seen_groups):
+        failures.append(f"covergroup {group} is declared under dv/bind but has no bins in the coverage data")
+    for path in sorted(cover_files - seen_cover_files):
+        failures.append(f"{path} holds cover properties but none is in the coverage data")
 
     # Judge the totals against the target
     _, line_hit, line_total, branch_hit, branch_total = rows[-1]
