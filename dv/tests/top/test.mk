@@ -157,6 +157,14 @@ endef
 $(eval $(call top_reset_test,top_reset_inference,301,0))
 $(eval $(call top_reset_test,top_reset_training,302,1))
 
+# Resets of 1 to 4 cycles at three phases with R beats and B responses outstanding, every handshake signal sampled in reset
+define top_reset_ready_test
+$(call top_reset_test,$1,$2,$3)
+$1_TESTCASE := \.reset_ready_sweep$$$$
+endef
+$(eval $(call top_reset_ready_test,top_reset_ready_inference,303,0))
+$(eval $(call top_reset_ready_test,top_reset_ready_training,304,1))
+
 # DMA-heavy job streams with semaphores against the array and the VQ: $1 test name, $2 seed
 define top_dma2_test
 $(call top_test,$1,dma_jobs,$2,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
@@ -217,3 +225,4 @@ $(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,
 
 # Column-axis QUANTs beside a GEMM on the same banks, so that both tile buffers fill
 $(eval $(call top_module_test,top_quant_col_full,quant_col_full,191,1,test_top_quant_col_full))
+

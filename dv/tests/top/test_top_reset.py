@@ -2,11 +2,11 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge
 
 from model import encode as enc
 from tb.axi_memory import MemoryConfig
-from tb.env import ID_VALUE, REGS, STATUS_STOPPED, Env, TestFailure
+from tb.env import CLOCK_PS, ID_VALUE, REGS, STATUS_STOPPED, Env, TestFailure, dma_load, dma_store
 from tb.random_jobs import Features, JobGenerator
 
 RING_BASE = 0x0001_0000
@@ -80,6 +80,32 @@ def traffic_ring(env, rng, model, base, job_id, jobs=2):
     return ring
 
 
+async def clean_ring_after_reset(env, rng, label, job_id):
+    """Post a ring by a doorbell in the first cycle after reset, then set it up, enable it and compare it with the model."""
+    model = env.new_model()
+    env.mem.mem.clear()
+    ring = traffic_ring(env, rng, model, RING_BASE + 0x20000, job_id, jobs=1)
+    ring.write_to(env.mem)
+    tail = ring.tail % ring.entries
+    channels = await first_cycle_access(env, tail)
+    env.log.info("first-cycle accesses after reset %s: handshakes at cycles %s", label, channels)
+    await check_reset_values_after_doorbell(env, tail)
+    await env.write("RING_BASE_LO", ring.base & 0xFFFFFFFF)
+    await env.write("RING_BASE_HI", ring.base >> 32)
+    await env.write("RING_LOG2", ring.entries.bit_length() - 1)
+    await env.write("HEAD", ring.head % ring.entries)
+    await env.write("IRQ_ENABLE", 0xF)
+    await env.write("CONTROL", 1)
+    model.load_ring(ring)
+    results = model.run()
+    await env.wait_done(model.head, False, 200_000)
+    env.irq_seen = int(await env.read("IRQ_STATUS"))
+    await env.compare(model, results)
+    env.check_protocol()
+    await env.stop()
+    env.irq_seen = 0
+
+
 @cocotb.test()
 async def reset_sequences(dut):
     """Resets at random phases, idle and under DMA, array and VQ traffic, with the AXI4-Lite valids held high.
@@ -115,29 +141,7 @@ async def reset_sequences(dut):
         dut._log.info("reset %d at cycle %d, %d ps after a falling edge, for %d cycles, %d bursts in flight", attempt, env.cycle(), offset, cycles, in_flight)
         await env.reset(cycles, offset_ps=offset, poke=True)
 
-        # Post a ring with a doorbell in the first cycle, then set it up and enable it
-        model = env.new_model()
-        env.mem.mem.clear()
-        ring = traffic_ring(env, rng, model, RING_BASE + 0x20000, 100 + 10 * attempt, jobs=1)
-        ring.write_to(env.mem)
-        tail = ring.tail % ring.entries
-        channels = await first_cycle_access(env, tail)
-        dut._log.info("first-cycle accesses after reset %d: handshakes at cycles %s", attempt, channels)
-        await check_reset_values_after_doorbell(env, tail)
-        await env.write("RING_BASE_LO", ring.base & 0xFFFFFFFF)
-        await env.write("RING_BASE_HI", ring.base >> 32)
-        await env.write("RING_LOG2", ring.entries.bit_length() - 1)
-        await env.write("HEAD", ring.head % ring.entries)
-        await env.write("IRQ_ENABLE", 0xF)
-        await env.write("CONTROL", 1)
-        model.load_ring(ring)
-        results = model.run()
-        await env.wait_done(model.head, False, 200_000)
-        env.irq_seen = int(await env.read("IRQ_STATUS"))
-        await env.compare(model, results)
-        env.check_protocol()
-        await env.stop()
-        env.irq_seen = 0
+        await clean_ring_after_reset(env, rng, attempt, 100 + 10 * attempt)
     dut._log.info("4 resets: ports quiet at every edge in reset, first-cycle accesses taken, rings after each reset match the model")
 
 
@@ -153,3 +157,144 @@ async def check_reset_values_after_doorbell(env, tail):
             continue
         value = await env.read(name)
         expect(value == 0, f"{name} 0x{value:x} after reset, expected 0")
+
+
+# Outputs of the block that the Clock and reset section holds at 0 from rst_n falling until the logic leaves reset
+RESET_LOW = ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_rready", "m_axi_bready", "s_axil_awready", "s_axil_wready",
+             "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid", "irq")
+
+# Inputs from the memory model and the AXI4-Lite master, logged beside them
+RESET_INPUTS = ("m_axi_awready", "m_axi_wready", "m_axi_arready", "m_axi_rvalid", "m_axi_bvalid", "s_axil_awvalid", "s_axil_wvalid",
+                "s_axil_arvalid", "s_axil_bready", "s_axil_rready")
+
+# Phases of rst_n falling after a falling clock edge: at it, and between the edges on either side of the rising one
+RESET_OFFSETS_PS = (0, 600, 1900)
+RESET_LENGTHS = (1, 2, 3, 4)
+SWEEP_SOURCE = SOURCE + 0x0100_0000
+SWEEP_DEST = DEST + 0x0100_0000
+SWEEP_LOAD_BYTES = 0x2000
+SWEEP_STORE_BYTES = 0x2000
+
+
+class ResetWindow:
+    """Samples the AXI and AXI4-Lite handshake signals after every clock edge from rst_n falling until the logic leaves reset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.samples = 0
+        self.high = {name: 0 for name in RESET_LOW}
+        self.first_high = {}
+        self.inputs_high = {name: 0 for name in RESET_INPUTS}
+        self.task = cocotb.start_soon(self.run())
+
+    def sample(self, when):
+        self.samples += 1
+        for name in RESET_LOW:
+            value = getattr(self.dut, name).value
+            if not value.is_resolvable or int(value):
+                self.high[name] += 1
+                self.first_high.setdefault(name, f"{value} {when}")
+        for name in RESET_INPUTS:
+            value = getattr(self.dut, name).value
+            if value.is_resolvable and int(value):
+                self.inputs_high[name] += 1
+
+    async def run(self):
+        dut = self.dut
+        await FallingEdge(dut.rst_n)
+        await ReadOnly()
+        self.sample("as rst_n fell")
+        edge = 0
+        rises_after_release = 0
+        while True:
+            await First(RisingEdge(dut.clk), FallingEdge(dut.clk))
+            edge += 1
+            rising = dut.clk.value.is_resolvable and int(dut.clk.value) == 1
+            released = dut.rst_n.value.is_resolvable and int(dut.rst_n.value) == 1
+            if rising and released:
+                rises_after_release += 1
+                # The logic leaves reset on this edge, so what it drives from here on is free
+                if rises_after_release == 2:
+                    return
+            await ReadOnly()
+            self.sample(f"after clock edge {edge} ({'rising' if rising else 'falling'}) since rst_n fell")
+
+    def faults(self):
+        return [f"{name} high or unknown in {count} of {self.samples} samples, first {self.first_high[name]}"
+                for name, count in self.high.items() if count]
+
+    def inputs(self):
+        return ", ".join(f"{name} {count}" for name, count in self.inputs_high.items() if count) or "none"
+
+
+def traffic_job(env, rng, model, base, job_id):
+    """A ring of one job with large loads and stores, so that R beats and B responses are outstanding at once."""
+    env.load(model, SWEEP_SOURCE, rng.integers(0, 256, SWEEP_LOAD_BYTES, dtype=np.uint8).tobytes())
+    half = SWEEP_LOAD_BYTES // 2
+    body = [
+        dma_load(SWEEP_SOURCE, 0, half),
+        dma_store(0x4000, SWEEP_DEST, SWEEP_STORE_BYTES // 2),
+        dma_load(SWEEP_SOURCE + half, half, half // 4, rows=4, mem_row=half // 4, spm_row=half // 4 + 64),
+        dma_store(0x6000, SWEEP_DEST + 0x8000, SWEEP_STORE_BYTES // 2, rows=2, mem_row=0x2000, spm_row=SWEEP_STORE_BYTES // 2),
+    ]
+    ring = enc.Ring(base, 16)
+    ring.add_job(job_id, body, RECORDS + 64 * (job_id % 64))
+    return ring
+
+
+async def wait_for_traffic(env, rng, mid_burst):
+    """Wait until R beats and B responses are both outstanding, and with mid_burst until an R burst is on the bus."""
+    dut = env.dut
+    await env.cycles(int(rng.integers(20, 200)))
+    for _ in range(5000):
+        reads = len(env.mem.read_if.pending) + int(dut.m_axi_rvalid.value)
+        writes = len(env.mem.write_if.responses) + int(dut.m_axi_bvalid.value)
+        on_bus = int(dut.m_axi_rvalid.value) or int(dut.m_axi_bvalid.value)
+        if reads and writes and (on_bus or not mid_burst):
+            return reads, writes
+        await RisingEdge(dut.clk)
+    raise TestFailure(f"no cycle with R beats and B responses both outstanding to reset under ({len(env.mem.reads)} read and "
+                      f"{len(env.mem.writes)} write bursts seen)")
+
+
+@cocotb.test()
+async def reset_ready_sweep(dut):
+    """Resets of 1 to 4 cycles at three phases with R beats and B responses outstanding, sampled at every clock edge.
+
+    Every valid and ready that the block drives on both AXI ports, and irq,
+    must be low from rst_n falling until the logic leaves reset. After each
+    reset a doorbell and a read in the first cycle are taken and a clean
+    ring matches the model.
+    """
+    env = Env(dut, config=MemoryConfig.stalls(0.1, read_latency=60, read_jitter=20, write_latency=60, in_order=False))
+    await env.start()
+    rng = np.random.default_rng(env.seed)
+    failures = []
+    job_id = 1
+    for length in RESET_LENGTHS:
+        for phase, offset in enumerate(RESET_OFFSETS_PS):
+            label = f"{length}-cycle reset at +{offset} ps"
+            model = env.new_model()
+            ring = traffic_job(env, rng, model, RING_BASE + 0x1000 * (job_id % 8), job_id)
+            driver = await env.program_ring(ring)
+            await driver.post(ring.tail)
+            reads, writes = await wait_for_traffic(env, rng, mid_burst=phase != 1)
+            window = ResetWindow(dut)
+            dut._log.info("%s: rst_n falls at cycle %d with %d read bursts and %d write responses outstanding, R valid %d, B valid %d",
+                          label, env.cycle(), reads, writes, int(dut.m_axi_rvalid.value), int(dut.m_axi_bvalid.value))
+            assert 0 <= offset < CLOCK_PS
+            await env.reset(length, offset_ps=offset, poke=True)
+            await window.task
+            faults = window.faults()
+            dut._log.info("%s: %d samples up to the edge that ends reset, memory and AXI4-Lite inputs high: %s", label, window.samples,
+                          window.inputs())
+            if faults:
+                dut._log.error("%s: %s", label, "; ".join(faults))
+                failures.append(f"{label}: " + "; ".join(faults))
+            await clean_ring_after_reset(env, rng, label, 100 + job_id)
+            job_id += 1
+    if failures:
+        raise TestFailure(f"{len(failures)} of {len(RESET_LENGTHS) * len(RESET_OFFSETS_PS)} resets drove a handshake signal in reset: "
+                          + " | ".join(failures[:4]))
+    dut._log.info("%d resets: every AXI and AXI4-Lite valid and ready of the block low in reset, first-cycle accesses taken, "
+                  "clean rings after each reset match the model", len(RESET_LENGTHS) * len(RESET_OFFSETS_PS))
