@@ -226,3 +226,8 @@ $(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,
 # Column-axis QUANTs beside a GEMM on the same banks, so that both tile buffers fill
 $(eval $(call top_module_test,top_quant_col_full,quant_col_full,191,1,test_top_quant_col_full))
 
+# CONVs with more than 32 output channels, dense and 2:4 sparse, against the model and onnxruntime, in test_top_conv_wide.py
+$(eval $(call top_module_test,top_conv_wide_inference,conv_wide,311,0,test_top_conv_wide))
+$(eval $(call top_module_test,top_conv_wide_training,conv_wide,312,1,test_top_conv_wide))
+top_conv_wide_inference_TIMEOUT := 1200
+top_conv_wide_training_TIMEOUT := 1200
