@@ -201,7 +201,8 @@ module dv_gate_job_tb;
   initial begin
     string mem_path, regs_path, dump_path;
     int regs_file, dump_file;
-    string kind, command, marks_path;
+    string kind, command, marks_path, miss_path, miss_line;
+    int miss_file;
     logic [REG_ADDR_W-1:0] addr;
     logic [REG_DATA_W-1:0] value;
     logic [REG_ADDR_W-1:0] read_back[$];
@@ -292,6 +293,19 @@ module dv_gate_job_tb;
       $fflush();
       $display("check: %s", command);
       if ($system(command) != 0) $error("check failed: %s", command);
+    end
+
+    // Report a rate that the check found short, apart from a data failure
+    if ($value$plusargs("rate_miss=%s", miss_path)) begin
+      miss_file = $fopen(miss_path, "r");
+      if (miss_file != 0) begin
+        if ($fgets(miss_line, miss_file) == 0) miss_line = "(no text)";
+        $fclose(miss_file);
+        if (miss_line.len() > 0 && miss_line[miss_line.len()-1] == "\n") begin
+          miss_line = miss_line.substr(0, miss_line.len() - 2);
+        end
+        $error("RATE MISS: %s", miss_line);
+      end
     end
     $finish;
   end

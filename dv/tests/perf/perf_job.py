@@ -14,11 +14,14 @@ from types import SimpleNamespace
 
 import numpy as np
 
+from checks import conv as conv_check
 from model import encode as enc
 from model.npu import Npu
-from tb.env import ERR_VALID, IRQ_ALL, REGS, TestFailure
+from tb.env import ERR_VALID, IRQ_ALL, REGS, TestFailure, dma_load, dma_store, wait
 from tb.operands import check_bound, make_operand, result_values
-from gate_job import DUMPED_REGS, LINE_BYTES, Dump, Image
+from tests.softmax.smx_jobs import as_fp32, fp32_words, pack_codes
+from tests.sparse.sparse_cases import ConvCase, conv_values, make_matrix
+from gate_job import DUMPED_REGS, LINE_BYTES, STEP_REGS, Dump, Image
 from test_top import DEST, RING_BASE, SOURCE, SPARSE_INDEX_OFFSET, compressed_b, record_addr, target4_job
 from test_top_perf import DMA_READ_IDS, TILE, UNDER_GEMM_PIECE_BYTES, UNDER_GEMM_PIECES, tiled_job, under_gemm_job
 
@@ -36,6 +39,25 @@ LONGEST_IDLE = 8
 BOUND_ROWS = 32
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "dv_pkg.sv"
+
+# Convolutions with packed input scales (ceil(C / 32) bytes a pixel), as a QUANT of the activations writes them
+CONV_JOBS = {
+    "conv_packed": (ConvCase("CONV 3x3 E4M3 C=64 c_out=16", FMT_E4M3, FMT_E4M3, 64, 16, (8, 8), 3, 1, 1), False),
+    "dwconv7_packed": (ConvCase("DWCONV 7x7 E4M3 C=64", FMT_E4M3, FMT_E4M3, 64, 64, (8, 8), 7, 1, 3), True),
+    "dwconv3_packed": (ConvCase("DWCONV 3x3 E4M3 C=64", FMT_E4M3, FMT_E4M3, 64, 64, (8, 8), 3, 1, 1), True),
+}
+
+# Busy cycles between the first and last K-step that the Array section (Rate) gives each of them
+CONV_REQUIREMENT = {"conv_packed": 1.0, "dwconv7_packed": 0.45, "dwconv3_packed": 0.37}
+
+# Scratchpad layout of the convolution jobs
+CONV_IFM = 0x00000
+CONV_WEIGHTS = 0x10000
+CONV_IFM_SCALES = 0x20000
+CONV_W_SCALES = 0x20C00
+CONV_OUT = 0x40000
+SEM_LOADS = 1
+SEM_DONE = 2
 
 log = logging.getLogger("perf_job")
 
@@ -126,9 +148,88 @@ class Job:
         ]
 
 
+class ConvJob:
+    """A CONV or DWCONV alone in its job, with its operands loaded ahead of it and its results stored after it."""
+
+    def __init__(self, kind, seed):
+        env = shipped_size(seed)
+        self.kind = kind
+        self.case, self.depthwise = CONV_JOBS[kind]
+        self.requirement = CONV_REQUIREMENT[kind]
+        self.rows, self.cols = env.rows, env.cols
+        self.model = Npu(training=False, spm_bytes=env.spm_bytes, strict=True, rows=env.rows, cols=env.cols)
+        self.image = Image()
+        case = self.case
+        height, width = case.size
+        taps = case.kernel * case.kernel
+        nb = -(-case.c_in // 32)
+        channels = case.c_in if self.depthwise else case.c_out
+        out_h, out_w = case.out_size
+        self.pixels = out_h * out_w
+        self.out_pitch = 4 * channels
+
+        # Draw the input and the weights
+        nrng = np.random.default_rng(seed)
+        self.ifm = make_matrix(nrng, case.fmt_a, height * width, case.c_in)
+        weight_rows = taps if self.depthwise else case.c_out * taps
+        self.weights = make_matrix(nrng, case.fmt_b, weight_rows, case.c_in, "student")
+        pixel_pitch = case.c_in
+        if self.depthwise:
+            w_pitch, w_scale_pitch, weight_lines = case.c_in, nb, taps
+        else:
+            w_pitch, w_scale_pitch, weight_lines = taps * case.c_in, taps * nb, case.c_out
+
+        # Pack pixels, weight rows and both scale tables at their pitches
+        ifm_bytes = b"".join(bytes(pack_codes(case.fmt_a, row.astype(np.uint8))) for row in self.ifm.codes)
+        weight_bytes = b"".join(bytes(pack_codes(case.fmt_b, row.astype(np.uint8))) for row in self.weights.codes)
+        ifm_scales = self.ifm.scales.astype(np.uint8).tobytes()
+        w_scales = self.weights.scales.astype(np.uint8).tobytes()
+        expect(len(ifm_bytes) == height * width * pixel_pitch and len(weight_bytes) == weight_lines * w_pitch,
+               "packed operands do not have the descriptor's pitches")
+        loads = []
+        for offset, data in ((CONV_IFM, ifm_bytes), (CONV_WEIGHTS, weight_bytes), (CONV_IFM_SCALES, ifm_scales), (CONV_W_SCALES, w_scales)):
+            self.image.write(SOURCE + offset, data)
+            self.model.mem.write(SOURCE + offset, data)
+            loads.append(dma_load(SOURCE + offset, offset, len(data), sem=SEM_LOADS))
+
+        # Run the convolution alone between the loads and the store
+        descriptor = enc.DwConv if self.depthwise else enc.Conv
+        self.desc = descriptor(fmt_a=case.fmt_a, fmt_b=case.fmt_b, kernel_h_m1=case.kernel - 1, kernel_w_m1=case.kernel - 1,
+                               stride_m1=case.stride - 1, pad=case.pad, c_in=case.c_in, c_out=channels, in_h=height, in_w=width,
+                               out_h=out_h, out_w=out_w, ifm_addr=CONV_IFM, pixel_pitch=pixel_pitch, ifm_scale_addr=CONV_IFM_SCALES,
+                               ifm_scale_pitch=nb, w_addr=CONV_WEIGHTS, w_pitch=w_pitch, w_scale_addr=CONV_W_SCALES,
+                               w_scale_pitch=w_scale_pitch, out_addr=CONV_OUT, out_pitch=self.out_pitch, **enc.signal_fields(SEM_DONE))
+        body = loads + [wait(enc.QUEUE_ARRAY, SEM_LOADS, len(loads)), self.desc, wait(enc.QUEUE_DMA, SEM_DONE, 1),
+                        dma_store(CONV_OUT, DEST, self.pixels * self.out_pitch)]
+        self.ring = enc.Ring(RING_BASE, 64)
+        self.ring.add_job(1, body, record_addr(1), irq=1)
+        self.ends = [self.ring.tail]
+        self.descriptors = self.ring.tail - self.ring.head
+        self.ring.write_to(self.image)
+
+        # Count the K-steps that the Array section gives the tiles
+        stripes = -(-self.pixels // env.rows)
+        if self.depthwise:
+            self.expected_steps = stripes * -(-case.c_in // env.cols) * taps
+        else:
+            self.expected_steps = stripes * -(-case.c_out // env.cols) * taps * nb * 2
+
+        started = time.monotonic()
+        self.model.load_ring(self.ring)
+        self.results = self.model.run()
+        log.info("model ran the job in %.0f s", time.monotonic() - started)
+
+    def summary(self):
+        return (f"{self.case.label}, {self.case.size[0]}x{self.case.size[1]} input, ifm_scale_pitch {self.desc.ifm_scale_pitch}, "
+                f"{self.expected_steps} K-steps")
+
+    def program(self):
+        return Job.program(self)
+
+
 def prepare(job, out):
     """Write the start image, the register program and the registers to read back."""
-    for stale in ("dump.txt", "activity.txt", "marks.txt"):
+    for stale in ("dump.txt", "activity.txt", "marks.txt", "rate_miss.txt"):
         (out / stale).unlink(missing_ok=True)
     with open(out / "mem.hex", "w") as handle:
         for line, data in sorted(job.image.lines.items()):
@@ -143,11 +244,14 @@ def prepare(job, out):
             handle.write(f"W {REGS['TAIL']:03x} {end % entries:08x}\n")
             handle.write(f"D {end % entries:x} {MAX_CYCLES:x}\n")
         handle.write(f"W {REGS['TAIL']:03x} {job.ends[-1] % entries:08x}\n")
-        for name in DUMPED_REGS:
+        for name in DUMPED_REGS + (STEP_REGS if isinstance(job, ConvJob) else ()):
             handle.write(f"R {REGS[name]:03x}\n")
         handle.write(f"E {job.model.head:x} {MAX_CYCLES:x}\n")
-    log.info("%d memory lines, %d jobs of %d descriptors in all, MXFP8 GEMM M=N=%d K=%d%s", len(job.image.lines), len(job.ends),
-             job.descriptors, job.size, DEPTH, " with 2:4 B" if job.sparse else "")
+    if isinstance(job, ConvJob):
+        log.info("%d memory lines, a job of %d descriptors, %s", len(job.image.lines), job.descriptors, job.summary())
+    else:
+        log.info("%d memory lines, %d jobs of %d descriptors in all, MXFP8 GEMM M=N=%d K=%d%s", len(job.image.lines), len(job.ends),
+                 job.descriptors, job.size, DEPTH, " with 2:4 B" if job.sparse else "")
 
 
 class Activity:
@@ -327,10 +431,65 @@ def check_under_gemm(job, activity, marks):
            f"array busy drops from {alone_busy:.4f} alone to {shared_busy:.4f} ({window_busy:.4f} within the loads)")
 
 
+def check_conv_results(job, dump):
+    """Protocol, record, every defined byte and the registers against the model, then every output against onnxruntime."""
+    missing = [name for name in DUMPED_REGS + STEP_REGS if name not in dump.registers]
+    expect(not missing, f"registers missing from the dump: {', '.join(missing)}")
+    expect(all(result.status == 0 for result in job.results), "the model did not finish the job OK")
+    asyncio.run(dump.compare(job.model, job.results))
+    expect(not dump.registers["ERR_CODE"] & ERR_VALID, f"error log holds 0x{dump.registers['ERR_CODE']:x}")
+
+    case = job.case
+    out_h, out_w = case.out_size
+    channels = case.c_in if job.depthwise else case.c_out
+    bits = fp32_words(dump.mem.read(DEST, job.pixels * job.out_pitch), job.pixels, channels, job.out_pitch)
+    result = as_fp32(bits).reshape(out_h, out_w, channels)
+    ifm_values = job.ifm.values()[:, : case.c_in].reshape(case.size[0], case.size[1], case.c_in)
+    if job.depthwise:
+        weight_values = job.weights.values()[:, : case.c_in].reshape(case.kernel, case.kernel, case.c_in).transpose(2, 0, 1)
+    else:
+        _, weight_values = conv_values(case, job.ifm, job.weights)
+    bad, checked = conv_check.check(case.fmt_a, case.fmt_b, result, ifm_values, weight_values, case.stride, case.pad,
+                                    depthwise=job.depthwise)
+    expect(checked == result.size, f"{result.size - checked} of {result.size} outputs are not finite")
+    expect(not bad, f"{len(bad)} outputs outside the bound around onnxruntime, first {bad[0] if bad else None}")
+    log.info("memory, record and registers match the model; %d outputs within the bound around onnxruntime", checked)
+
+
+def check_conv_rate(job, dump, activity, out):
+    """K-steps per cycle from the first K-step to the last, against the Array section's figure."""
+    steps = activity.steps
+    expect(steps, "no K-step seen")
+    counted = dump.registers["ARRAY_STEPS_LO"] | dump.registers["ARRAY_STEPS_HI"] << 32
+    expect(len(steps) == job.expected_steps, f"{len(steps)} K-steps seen, expected {job.expected_steps}")
+    expect(counted == job.expected_steps, f"ARRAY_STEPS reads {counted}, expected {job.expected_steps}")
+    span = steps[-1] - steps[0] + 1
+    busy = len(steps) / span
+    idle = sorted(((later - earlier - 1, earlier + 1) for earlier, later in zip(steps, steps[1:]) if later - earlier > 1), reverse=True)
+    log.info("%s: %d K-steps from cycle %d to %d, busy %.3f of %d cycles, job %d cycles from ring start to done; requirement %.2f",
+             job.summary(), len(steps), steps[0], steps[-1], busy, span, dump.cycles, job.requirement)
+    log.info("idle cycles between K-steps: %d in %d gaps, longest (cycles, from cycle): %s", span - len(steps), len(idle),
+             idle[:LONGEST_IDLE])
+
+    # Leave a rate miss to the testbench, which reports it apart from a data failure
+    miss = out / "rate_miss.txt"
+    if busy < job.requirement:
+        text = (f"{job.case.label} with ifm_scale_pitch {job.desc.ifm_scale_pitch}: busy {busy:.3f} ({len(steps)} K-steps in "
+                f"{span} cycles), requirement {job.requirement:.2f}")
+        miss.write_text(text + "\n")
+        log.error("RATE MISS: %s", text)
+    else:
+        log.info("rate met: busy %.3f, requirement %.2f", busy, job.requirement)
+
+
 def check(job, out):
     """Compare the dump with the model, then judge the rates from the probe's events."""
     dump = Dump(out / "dump.txt")
     activity = Activity(out / "activity.txt")
+    if isinstance(job, ConvJob):
+        check_conv_results(job, dump)
+        check_conv_rate(job, dump, activity, out)
+        return
     check_results(job, dump)
     if job.kind == "under_gemm":
         check_under_gemm(job, activity, read_marks(out / "marks.txt", len(job.ends)))
@@ -341,7 +500,7 @@ def check(job, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("step", choices=("prepare", "check"))
-    parser.add_argument("--job", choices=("panel", "sparse", "tiled", "under_gemm"), default="panel")
+    parser.add_argument("--job", choices=("panel", "sparse", "tiled", "under_gemm") + tuple(CONV_JOBS), default="panel")
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=112)
     args = parser.parse_args()
@@ -349,7 +508,7 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     log.info("%s: building the %s job and running the model, seed %d", args.step, args.job, args.seed)
     try:
-        job = Job(args.job, args.seed)
+        job = ConvJob(args.job, args.seed) if args.job in CONV_JOBS else Job(args.job, args.seed)
         if args.step == "prepare":
             prepare(job, args.out)
         else:
@@ -357,6 +516,9 @@ def main():
     except TestFailure as failure:
         log.error("FAIL: %s", failure)
         return 1
+    if args.step == "check" and (args.out / "rate_miss.txt").exists():
+        log.info("check: every data check passed, the rate is missed")
+        return 0
     log.info("%s: PASS", args.step)
     return 0
 

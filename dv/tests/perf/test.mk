@@ -37,6 +37,18 @@ $(eval $(call perf_test,top_perf_tiled,tiled,116,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_perf_sparse,sparse,117,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_dma_under_gemm,under_gemm,114,$(PERF_UNDER_GEMM_MEMORY)))
 
+# CONV and DWCONV with packed input scales, alone in a job with their operands loaded first and every AXI
+# response after 20 cycles. The check writes a rate below the Array section's figure to rate_miss.txt, which
+# the testbench reports as a RATE MISS error apart from a data failure.
+PERF_CONV_MEMORY := +read_latency=20 +write_latency=20 +r_stall=0 +other_stall=0 +queue_depth=4096 +in_order=1
+define perf_conv_test
+$(call perf_test,$1,$2,$3,$(PERF_CONV_MEMORY))
+$1_PLUSARGS += +rate_miss=$$(call test_out,$1)/rate_miss.txt
+endef
+$(eval $(call perf_conv_test,top_conv_rate_packed,conv_packed,118))
+$(eval $(call perf_conv_test,top_dwconv7_rate_packed,dwconv7_packed,119))
+$(eval $(call perf_conv_test,top_dwconv3_rate_packed,dwconv3_packed,120))
+
 .PHONY: perf-sv perf-sv-tiled
 
 perf-sv: test-top_perf
