@@ -231,3 +231,7 @@ $(eval $(call top_module_test,top_conv_wide_inference,conv_wide,311,0,test_top_c
 $(eval $(call top_module_test,top_conv_wide_training,conv_wide,312,1,test_top_conv_wide))
 top_conv_wide_inference_TIMEOUT := 1200
 top_conv_wide_training_TIMEOUT := 1200
+# The 8x8x128 E4M3 CONV with 64 output channels at the shipped size
+$(eval $(call top_test,top_conv_wide_shipped,conv_wide_shipped,313,0,,))
+top_conv_wide_shipped_MODULE := test_top_conv_wide
+top_conv_wide_shipped_TIMEOUT := 1200
