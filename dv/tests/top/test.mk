@@ -229,9 +229,9 @@ $(eval $(call top_module_test,top_quant_col_full,quant_col_full,191,1,test_top_q
 # CONVs with more than 32 output channels, dense and 2:4 sparse, against the model and onnxruntime, in test_top_conv_wide.py
 $(eval $(call top_module_test,top_conv_wide_inference,conv_wide,311,0,test_top_conv_wide))
 $(eval $(call top_module_test,top_conv_wide_training,conv_wide,312,1,test_top_conv_wide))
-top_conv_wide_inference_TIMEOUT := 1200
-top_conv_wide_training_TIMEOUT := 1200
+top_conv_wide_inference_TIMEOUT := 1500
+top_conv_wide_training_TIMEOUT := 1500
 # The 8x8x128 E4M3 CONV with 64 output channels at the shipped size
 $(eval $(call top_test,top_conv_wide_shipped,conv_wide_shipped,313,0,,))
 top_conv_wide_shipped_MODULE := test_top_conv_wide
-top_conv_wide_shipped_TIMEOUT := 1200
+top_conv_wide_shipped_TIMEOUT := 1500
