@@ -40,6 +40,13 @@ $(eval $(call perf_test,top_perf_tiled,tiled,116,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_perf_sparse,sparse,117,$(PERF_TARGET4_MEMORY)))
 $(eval $(call perf_test,top_dma_under_gemm,under_gemm,114,$(PERF_UNDER_GEMM_MEMORY)))
 
+# CONV and DWCONV with packed input scales, alone in a job with their operands loaded first and every AXI
+# response after 20 cycles. A busy figure below the Array section's is a rate miss, as above.
+PERF_CONV_MEMORY := +read_latency=20 +write_latency=20 +r_stall=0 +other_stall=0 +queue_depth=4096 +in_order=1
+$(eval $(call perf_test,top_conv_rate_packed,conv_packed,118,$(PERF_CONV_MEMORY)))
+$(eval $(call perf_test,top_dwconv7_rate_packed,dwconv7_packed,119,$(PERF_CONV_MEMORY)))
+$(eval $(call perf_test,top_dwconv3_rate_packed,dwconv3_packed,120,$(PERF_CONV_MEMORY)))
+
 .PHONY: perf-sv perf-sv-tiled
 
 perf-sv: test-top_perf

@@ -159,6 +159,14 @@ endef
 $(eval $(call top_reset_test,top_reset_inference,301,0))
 $(eval $(call top_reset_test,top_reset_training,302,1))
 
+# Resets of 1 to 4 cycles at three phases with R beats and B responses outstanding, every handshake signal sampled in reset
+define top_reset_ready_test
+$(call top_reset_test,$1,$2,$3)
+$1_TESTCASE := \.reset_ready_sweep$$$$
+endef
+$(eval $(call top_reset_ready_test,top_reset_ready_inference,303,0))
+$(eval $(call top_reset_ready_test,top_reset_ready_training,304,1))
+
 # DMA-heavy job streams with semaphores against the array and the VQ: $1 test name, $2 seed
 define top_dma2_test
 $(call top_test,$1,dma_jobs,$2,0,$(TOP_REDUCED),$(TOP_REDUCED_ENV))
@@ -219,3 +227,13 @@ $(eval $(call top_module_test,top_doorbell_stop_fetch,doorbell_stop_fetch,187,0,
 
 # Column-axis QUANTs beside a GEMM on the same banks, so that both tile buffers fill
 $(eval $(call top_module_test,top_quant_col_full,quant_col_full,191,1,test_top_quant_col_full))
+
+# CONVs with more than 32 output channels, dense and 2:4 sparse, against the model and onnxruntime, in test_top_conv_wide.py
+$(eval $(call top_module_test,top_conv_wide_inference,conv_wide,311,0,test_top_conv_wide))
+$(eval $(call top_module_test,top_conv_wide_training,conv_wide,312,1,test_top_conv_wide))
+top_conv_wide_inference_TIMEOUT := 1500
+top_conv_wide_training_TIMEOUT := 1500
+# The 8x8x128 E4M3 CONV with 64 output channels at the shipped size
+$(eval $(call top_test,top_conv_wide_shipped,conv_wide_shipped,313,0,,))
+top_conv_wide_shipped_MODULE := test_top_conv_wide
+top_conv_wide_shipped_TIMEOUT := 1500
