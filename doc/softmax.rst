@@ -282,10 +282,10 @@ Flags
 ~~~~~
 
 A SOFTMAX raises invalid when a row's ``d'`` is NaN (a NaN or +Inf score,
-or old statistics that give NaN), and saturate when the MX conversion
-clamps an element, as QUANT does. It never raises overflow or underflow:
-powers of two that underflow are normal in a softmax. With ``flag_mode``
-2 the descriptor therefore traps only on invalid.
+or old statistics that give NaN), and saturate by the rule of QUANT. It
+never raises overflow or underflow: powers of two that underflow are
+normal in a softmax. With ``flag_mode`` 2 the descriptor therefore traps
+only on invalid.
 
 Legality
 ~~~~~~~~

@@ -201,12 +201,12 @@ converted to the element format. The division is exact, so ``q`` is rounded
 only once. With ``round`` 0 the rounding is to nearest with ties to even,
 with the format's subnormals, and the sign of ``x`` is kept also when ``q``
 rounds to zero (so -0.0 and small negative values give the negative zero
-encoding). A result whose magnitude would exceed the largest finite value
-is set to the largest finite value of the same sign. The E5M2 and E4M3
-special encodings are therefore never written. For the floating-point
-formats this is the same as converting ``q`` with the ml-dtypes types
-``float8_e5m2``, ``float8_e4m3fn``, ``float6_e3m2fn``, ``float6_e2m3fn``
-and ``float4_e2m1fn`` after clamping ``q`` to the largest finite value.
+encoding). When the rounded magnitude exceeds the largest finite value,
+the element is set to the largest finite value of the same sign. The E5M2
+and E4M3 special encodings are therefore never written. For the floating-point
+formats the rounding is that of the ml-dtypes types ``float8_e5m2``,
+``float8_e4m3fn``, ``float6_e3m2fn``, ``float6_e2m3fn`` and
+``float4_e2m1fn``.
 
 MXINT8 elements are two's complement integers ``n`` with the value ``n *
 2^-6``. ``n`` is ``q * 64`` rounded to the nearest integer with ties to
@@ -285,8 +285,9 @@ underflow   A multiply (row scale, scale or the GELU The scale of a block
             product) has a nonzero exact result      with a nonzero maximum
             below 2^-126 in magnitude that is not    is clamped at -127
             exact in FP32
-saturate    Never                                    A finite element is
-                                                     clamped to the largest
+saturate    Never                                    The rounded magnitude
+                                                     of a finite element
+                                                     exceeds the largest
                                                      finite value
 =========== ======================================== ========================
 
