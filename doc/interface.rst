@@ -124,7 +124,8 @@ Registers
 
 The register window is 4 KiB. Every access is one 32-bit word: the low two
 address bits are ignored, and a write with a partial ``wstrb`` updates only
-the enabled bytes. An access to an address that holds no register returns
+the enabled bytes. A read returns the register as it stands in the cycle of
+its AR handshake. An access to an address that holds no register returns
 SLVERR, and such a write has no effect. A write to an RO register returns
 OKAY and has no effect. A write to an RWS register returns SLVERR and has
 no effect when ``STATUS.STOPPED`` is 0, and so does a write that would set
