@@ -398,12 +398,12 @@ byte at ``w_scale_addr + o * w_scale_pitch + t * ceil(C / 32) + j``.
 
 Input row ``oy * stride - pad + ky`` and column ``ox * stride - pad + kx``
 feed output pixel (``oy``, ``ox``) through tap (``ky``, ``kx``). When that
-position is outside the input, the tap's A blocks hold zero elements and
-nothing is read. A zero element times an Inf or NaN weight still gives NaN,
-as `Numerics`_ specifies. The result of output pixel ``p`` and channel
-``o`` is an FP32 value at ``out_addr + p * out_pitch + 4 * o``, or in
-system memory for ``out_kind`` 1, and ``acc=load`` reads it from
-``out_addr`` first, as for GEMM.
+position is outside the input, the tap's A blocks hold zero elements with
+the scale 0x00, and nothing is read. A zero element times an Inf or NaN
+weight still gives NaN, as `Numerics`_ specifies. The result of output
+pixel ``p`` and channel ``o`` is an FP32 value at ``out_addr + p *
+out_pitch + 4 * o``, or in system memory for ``out_kind`` 1, and
+``acc=load`` reads it from ``out_addr`` first, as for GEMM.
 
 The output pixels are cut into stripes of 16 and the output channels into
 tiles of 8. The array runs every channel tile of a stripe before the next
@@ -418,12 +418,12 @@ output pixels by 8 consecutive channels that start at a multiple of 8. Each
 tap is one K-step, in which PE (``i``, ``j``) multiplies channel ``j`` of
 pixel ``i`` by the same channel of the tap's weights, with the scales of
 both blocks. Every product is a block of its own, and block ``t`` is the
-product of tap ``t``. A tap outside the input gives a zero product. For
-BF16 a lane reads the tile's 8 channels as the 16 bytes at byte ``2 * c0``
-of the pixel or tap, where ``c0`` is the tile's first channel, and there are
-no scales. The result of output pixel ``p`` and channel ``c`` is at
-``out_addr + p * out_pitch + 4 * c``, or in system memory for ``out_kind``
-1.
+product of tap ``t``. A tap outside the input has zero A elements, as for
+CONV. For BF16 a lane reads the tile's 8 channels as the 16 bytes at byte
+``2 * c0`` of the pixel or tap, where ``c0`` is the tile's first channel,
+and there are no scales. The result of output pixel ``p`` and channel
+``c`` is at ``out_addr + p * out_pitch + 4 * c``, or in system memory for
+``out_kind`` 1.
 
 The command processor checks CONV and DWCONV like GEMM, with these rules:
 
