@@ -809,12 +809,14 @@ stores with 12-bit sequence numbers and keeps, for each waiting
 descriptor, the numbers of its last writes on each port and of its last
 store. A descriptor can retire once the completed count has reached them,
 which the drain decides from the sign of the difference. To keep that sign
-exact, the drain stops issuing writes of one kind once 1,024 of them have
-been issued after the last write of that kind of the oldest waiting
-descriptor, and resumes when that descriptor retires. A store descriptor waits for at most the write latency after its
-last store, and the drain issues at most one write of each kind per cycle,
-so the stall happens only when write responses take longer than about
-1,000 cycles. It never happens at the specified 400-cycle latency.
+exact, the drain stops issuing writes of one kind (scratchpad writes of
+both ports together, or stores) once 1,024 of them have been issued after
+the oldest waiting descriptor's last writes of that kind, and resumes when
+that descriptor retires. A store descriptor waits for at most the write
+latency after its last store, and the drain issues at most one write of
+each kind per cycle, so the stall happens only when write responses take
+longer than about 1,000 cycles. It never happens at the specified
+400-cycle latency.
 
 An abort stops the engine at the next block boundary. A tile that has
 started is closed with one block of zeros, because a PE needs the end of a
