@@ -372,20 +372,38 @@ the row factors of each stripe ahead of its rows, up to eight factor words
 free. A factor read is held back while its bank (see the scratchpad's
 address map) is one that the engine's own reads and writes are about to use,
 because a factor word that wins a bank from a source word delays the row
-stream. A row waits only for a factor word that has not been requested yet,
-and the factors cost no cycle without a residual add. With a residual add
-every port carries source and residual words. A row that needs a factor word
-not yet requested then leaves the ports to four factor reads for one cycle,
-which is one cycle per 32 rows of each stripe. A row takes 25 cycles from
-the datapath's input register to its writes (29 with ``rowscale``): four for
-each multiply, five for each add and ten for the activation, which is a
-polynomial followed by a multiply. Every stage takes a new row each cycle. A
-row without the row scale that follows rows with it closely, while they are
-still in the row-scale multiply, takes the 29-cycle path too, so that rows
-leave in order. A QUANT with ``axis`` 0 takes one cycle per 16 elements of
+stream. A row waits only for a factor word that has not been requested yet.
+Without a residual add two ports are left for the factor reads, so no row
+waits. With a residual add every port carries source and residual words,
+and a row that needs a factor word not yet requested leaves the ports to up
+to four factor reads for one cycle, once per 32 rows of each stripe when all
+four are read. A row takes 25 cycles from the datapath's input register to
+its writes (29 with ``rowscale``): four for each multiply, five for each add
+and ten for the activation, which is a polynomial followed by a multiply.
+Every stage takes a new row each cycle. A row without the row scale that
+follows rows with it closely, while they are still in the row-scale
+multiply, takes the 29-cycle path too, so that rows leave in order. A QUANT with ``axis`` 0 takes one cycle per 16 elements of
 the padded rows. The engine keeps 16 reads in flight on each read port, so
-both rates hold while the scratchpad grants the engine's ports every cycle
-and returns read data within about 12 cycles.
+both rates hold, and the row scale costs no more than the cycles above,
+while the scratchpad grants the engine's ports every cycle and returns read
+data within about 12 cycles.
+
+In the scratchpad the engine's own source, residual, destination and factor
+words meet in banks, and the cycles that a VEC loses to that depend on where
+its tensors lie. The row scale changes these losses, because its factor
+reads, the cycles they take from the row stream and the four stages of its
+multiply move the words against each other in time. Its cost therefore
+depends on the placement of every tensor of the VEC, the statistics
+included, and no bound is given that holds for every placement. At the top
+level, with the shipped scratchpad and no other engine running, a VEC of 256
+x 64 with ReLU and a residual add (source 0x10000, residual 0x20080,
+destination 0x70100, every pitch 256 bytes) takes 1,100 cycles from its
+issue to its retirement. With the alpha or recip row scale it takes 90 to
+137 cycles more (2.8 to 4.3 per 32 rows of each stripe) with the statistics
+at every multiple of 32 bytes from 0x40000 to 0x407E0 and at 0x40800,
+0x40900, 0x40C00, 0x41000, 0x41080, 0x41100, 0x41E60 and 0x50040. Without
+the residual add the same VEC takes 1,141 cycles, and the row scale changes
+that by -61 to +29 cycles at the same placements.
 
 A QUANT with ``axis`` 1 reads the source in tiles of 32 rows by 8 columns
 (one word per row), two rows per cycle on two read ports, into one of two
