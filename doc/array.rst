@@ -266,11 +266,15 @@ To report the first failing store, the drain keeps the address of every
 store in flight in a table of 32 runs. A run holds a start address, a step
 below 1 MiB and a count, so the rows of one tile, which lie ``out_pitch``
 apart, take one entry, and a run ends where the next row does not continue
-its step. A store waits while 30 runs are in the table. With tiles of 16
-rows that allows about 480 stores in flight, and with fewer rows per tile
-proportionally fewer. The address of a failing store is known five cycles
-after its error response, so a descriptor that retires with a store error
-can retire up to five cycles later than one without.
+its step. A store waits while 30 runs are in the table. A run enters the
+table three cycles after its first store stops waiting (the cycle after
+that store's AW handshake when ``awready`` is high and no other write is
+ahead of it) and leaves it four cycles after the B handshake of its last
+store, or one cycle after a newer run enters if that is later. With tiles
+of 16 rows that allows about 480 stores in flight, and with fewer rows per
+tile proportionally fewer. The address of a failing store is known five
+cycles after its error response, so a descriptor that retires with a store
+error can retire up to five cycles later than one without.
 
 The descriptor retires once the B responses of all its stores have arrived.
 A store that gets SLVERR or DECERR does not stop it. It retires with
@@ -398,12 +402,12 @@ byte at ``w_scale_addr + o * w_scale_pitch + t * ceil(C / 32) + j``.
 
 Input row ``oy * stride - pad + ky`` and column ``ox * stride - pad + kx``
 feed output pixel (``oy``, ``ox``) through tap (``ky``, ``kx``). When that
-position is outside the input, the tap's A blocks hold zero elements and
-nothing is read. A zero element times an Inf or NaN weight still gives NaN,
-as `Numerics`_ specifies. The result of output pixel ``p`` and channel
-``o`` is an FP32 value at ``out_addr + p * out_pitch + 4 * o``, or in
-system memory for ``out_kind`` 1, and ``acc=load`` reads it from
-``out_addr`` first, as for GEMM.
+position is outside the input, the tap's A blocks hold zero elements with
+the scale 0x00, and nothing is read. A zero element times an Inf or NaN
+weight still gives NaN, as `Numerics`_ specifies. The result of output
+pixel ``p`` and channel ``o`` is an FP32 value at ``out_addr + p *
+out_pitch + 4 * o``, or in system memory for ``out_kind`` 1, and
+``acc=load`` reads it from ``out_addr`` first, as for GEMM.
 
 The output pixels are cut into stripes of 16 and the output channels into
 tiles of 8. The array runs every channel tile of a stripe before the next
@@ -418,12 +422,12 @@ output pixels by 8 consecutive channels that start at a multiple of 8. Each
 tap is one K-step, in which PE (``i``, ``j``) multiplies channel ``j`` of
 pixel ``i`` by the same channel of the tap's weights, with the scales of
 both blocks. Every product is a block of its own, and block ``t`` is the
-product of tap ``t``. A tap outside the input gives a zero product. For
-BF16 a lane reads the tile's 8 channels as the 16 bytes at byte ``2 * c0``
-of the pixel or tap, where ``c0`` is the tile's first channel, and there are
-no scales. The result of output pixel ``p`` and channel ``c`` is at
-``out_addr + p * out_pitch + 4 * c``, or in system memory for ``out_kind``
-1.
+product of tap ``t``. A tap outside the input has zero A elements, as for
+CONV. For BF16 a lane reads the tile's 8 channels as the 16 bytes at byte
+``2 * c0`` of the pixel or tap, where ``c0`` is the tile's first channel,
+and there are no scales. The result of output pixel ``p`` and channel
+``c`` is at ``out_addr + p * out_pitch + 4 * c``, or in system memory for
+``out_kind`` 1.
 
 The command processor checks CONV and DWCONV like GEMM, with these rules:
 
@@ -809,12 +813,14 @@ stores with 12-bit sequence numbers and keeps, for each waiting
 descriptor, the numbers of its last writes on each port and of its last
 store. A descriptor can retire once the completed count has reached them,
 which the drain decides from the sign of the difference. To keep that sign
-exact, the drain stops issuing writes of one kind once 1,024 of them have
-been issued after the last write of that kind of the oldest waiting
-descriptor, and resumes when that descriptor retires. A store descriptor waits for at most the write latency after its
-last store, and the drain issues at most one write of each kind per cycle,
-so the stall happens only when write responses take longer than about
-1,000 cycles. It never happens at the specified 400-cycle latency.
+exact, the drain stops issuing writes of one kind (scratchpad writes of
+both ports together, or stores) once 1,024 of them have been issued after
+the oldest waiting descriptor's last writes of that kind, and resumes when
+that descriptor retires. A store descriptor waits for at most the write
+latency after its last store, and the drain issues at most one write of
+each kind per cycle, so the stall happens only when write responses take
+longer than about 1,000 cycles. It never happens at the specified
+400-cycle latency.
 
 An abort stops the engine at the next block boundary. A tile that has
 started is closed with one block of zeros, because a PE needs the end of a
