@@ -151,6 +151,11 @@ PNR_OUT := $(SYN_OUT)/pnr
 PNR_CORES ?= $(JOBS)
 PNR_EQ_JOBS ?= 2
 
+# Both blocks are laid out in the training build, the superset, which holds
+# the BF16 decode, the transpose stages and the result-store writer.
+# PNR_TRAINING=0 lays out the inference build instead.
+PNR_TRAINING ?= 1
+
 # The tile is a thin wrapper in syn/ around the reduced array and scratchpad
 dv_pnr_tile_PNR_CONFIG := syn/tile/config.mk
 dv_pnr_tile_PNR_LISTS := rtl/common/common.f rtl/spm/spm.f rtl/pe/pe.f rtl/array/array.f syn/tile/tile.f
@@ -164,28 +169,36 @@ dv_pnr_tile_PNR_LISTS := rtl/common/common.f rtl/spm/spm.f rtl/pe/pe.f rtl/array
 # module is a unit with several sets of parameters. Its parameters are those
 # of its instance, which box_params.py checks.
 dv_pnr_tile_UNITS := dv_pe dv_stream_walk $(addprefix dv_stream_port_,a0 a1 b) \
-  $(addprefix dv_stream_lane_,a0 a1 a2 a3 b0 b1) \
+  $(addprefix dv_stream_lane_,a0 a1 a2 a3 b0 b1) $(if $(filter 1,$(PNR_TRAINING)),dv_stream_transpose_a dv_stream_transpose_b) \
   dv_stream_issue dv_array_reload dv_array_drain dv_array_writer dv_array dv_pnr_tile
-dv_pnr_tile_UNIT_PARAMS_dv_pe := TRAINING=0
-dv_pnr_tile_UNIT_PARAMS_dv_stream_walk := ROWS=4 COLS=2 TRAINING=0
+dv_pnr_tile_UNIT_PARAMS_dv_pe := TRAINING=$(PNR_TRAINING)
+dv_pnr_tile_UNIT_PARAMS_dv_stream_walk := ROWS=4 COLS=2 TRAINING=$(PNR_TRAINING)
 # Ports as each lane builds them: an A lane reads data on its first port and
-# data and scales on its second, a B lane data, scales and indices on its one
+# data and scales on its second, a B lane data, scales and indices on its one.
+# In the training build the first port of every lane also serves its side's
+# transpose stage.
 $(foreach p,a0 a1 b,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_port_$p := dv_stream_port))
-dv_pnr_tile_UNIT_PARAMS_dv_stream_port_a0 := DATA_DEPTH=8 SCALE_DEPTH=4 SCALES=0 INDICES=0 SHARED=0 SHARED_DEPTH=16
+dv_pnr_tile_UNIT_PARAMS_dv_stream_port_a0 := DATA_DEPTH=8 SCALE_DEPTH=4 SCALES=0 INDICES=0 SHARED=$(PNR_TRAINING) SHARED_DEPTH=16
 dv_pnr_tile_UNIT_PARAMS_dv_stream_port_a1 := DATA_DEPTH=8 SCALE_DEPTH=4 SCALES=1 INDICES=0 SHARED=0 SHARED_DEPTH=16
-dv_pnr_tile_UNIT_PARAMS_dv_stream_port_b := DATA_DEPTH=12 SCALE_DEPTH=4 SCALES=1 INDICES=1 SHARED=0 SHARED_DEPTH=32
+dv_pnr_tile_UNIT_PARAMS_dv_stream_port_b := DATA_DEPTH=12 SCALE_DEPTH=4 SCALES=1 INDICES=1 SHARED=$(PNR_TRAINING) SHARED_DEPTH=32
 $(foreach i,0 1 2 3,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_a$i := dv_stream_lane) \
-  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_a$i := LANE=$i DATA_DEPTH=8 TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=16 SECOND=1))
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_a$i := LANE=$i DATA_DEPTH=8 TILE_DEPTH=8 SHARED=$(PNR_TRAINING) SHARED_DEPTH=16 SECOND=1))
 $(foreach i,0 1,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_lane_b$i := dv_stream_lane) \
-  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_b$i := LANE=$i DATA_DEPTH=12 TILE_DEPTH=8 SHARED=0 SHARED_DEPTH=32 INDICES=1))
+  $(eval dv_pnr_tile_UNIT_PARAMS_dv_stream_lane_b$i := LANE=$i DATA_DEPTH=12 TILE_DEPTH=8 SHARED=$(PNR_TRAINING) SHARED_DEPTH=32 INDICES=1))
+# Transpose stages, a unit each, to keep their row stores out of the array's proof
+$(foreach s,a b,$(eval dv_pnr_tile_UNIT_TOP_dv_stream_transpose_$s := dv_stream_transpose))
+dv_pnr_tile_UNIT_PARAMS_dv_stream_transpose_a := LANES=4 DEPTH=16 SEG_DEPTH=8
+dv_pnr_tile_UNIT_PARAMS_dv_stream_transpose_b := LANES=2 DEPTH=32 SEG_DEPTH=8
 dv_pnr_tile_UNIT_PARAMS_dv_stream_issue := ROWS=4 COLS=2 TILE_DEPTH=4
 dv_pnr_tile_UNIT_PARAMS_dv_array_reload := ROWS=4 COLS=2 TILE_DEPTH=4 START_DELAY=3
 dv_pnr_tile_UNIT_PARAMS_dv_array_drain := ROWS=4 COLS=2 TILE_DEPTH=4 ROW_DEPTH=8
-dv_pnr_tile_UNIT_PARAMS_dv_array_writer := TRAINING=0 ROW_DEPTH=8
-dv_pnr_tile_UNIT_PARAMS_dv_array := ROWS=4 COLS=2 TRAINING=0
+dv_pnr_tile_UNIT_PARAMS_dv_array_writer := TRAINING=$(PNR_TRAINING) ROW_DEPTH=8
+dv_pnr_tile_UNIT_PARAMS_dv_array := ROWS=4 COLS=2 TRAINING=$(PNR_TRAINING)
+dv_pnr_tile_UNIT_PARAMS_dv_pnr_tile := TRAINING=$(PNR_TRAINING)
 
 dv_pe_PNR_CONFIG := syn/pe/config.mk
 dv_pe_PNR_LISTS = $(call syn_lists,dv_pe)
+dv_pe_PNR_PARAMS := TRAINING=$(PNR_TRAINING)
 
 pnr_results = $(PNR_OUT)/$1/flow/results/asap7/$1/base
 pnr_flow = $(MAKE) --no-print-directory -C $(PNR_OUT)/$1/flow -f $(FLOW_HOME)/Makefile \
@@ -239,7 +252,7 @@ $(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%: pnr-syn-%
 .PHONY: $(addprefix pnr-syn-,$(PNR_BLOCKS))
 $(addprefix pnr-syn-,$(PNR_BLOCKS)): pnr-syn-%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/flow
-	@$(if $($*_UNITS),$(call pnr_units,$*),$(call syn_run,$*,$(PNR_OUT)/$*/syn,,$($*_PNR_LISTS),syn/constraints.sdc,1))
+	@$(if $($*_UNITS),$(call pnr_units,$*),$(call syn_run,$*,$(PNR_OUT)/$*/syn,$($*_PNR_PARAMS),$($*_PNR_LISTS),syn/constraints.sdc,1))
 
 # Lay out the synthesized netlist
 .PHONY: $(addprefix pnr-flow-,$(PNR_BLOCKS))
