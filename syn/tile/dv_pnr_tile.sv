@@ -22,7 +22,8 @@ module dv_pnr_tile
     parameter int unsigned ROWS       = 4,
     parameter int unsigned COLS       = 2,
     parameter int unsigned BANKS      = 4,
-    parameter int unsigned BANK_WORDS = 256
+    parameter int unsigned BANK_WORDS = 256,
+    parameter bit          TRAINING   = 1'b1
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -83,7 +84,7 @@ module dv_pnr_tile
   dv_array #(
       .ROWS    (ROWS),
       .COLS    (COLS),
-      .TRAINING(1'b0)
+      .TRAINING(TRAINING)
   ) u_array (
       .clk                          (clk),
       .rst_n                        (rst_n),
