@@ -11,12 +11,20 @@ module dv_ram_sp_checker #(
     input logic [ WIDTH-1:0] ram_wdata
 );
 
-  realtime edge_time = 0;
-  realtime change_time = 0;
+  realtime                    edge_time = 0;
+  realtime                    change_time = 0;
+  logic    [ADDR_W+WIDTH+1:0] pins;
+  logic    [ADDR_W+WIDTH+1:0] pins_seen;
 
-  // Note when a macro input last moved
-  always @(ram_ce or ram_we or ram_addr or ram_wdata) begin
-    change_time = $realtime;
+  assign pins = {ram_ce, ram_we, ram_addr, ram_wdata};
+
+  // Note when a macro input last moved. The body reads the pins, because a
+  // block that reads none of its triggers never runs under Verilator.
+  always @(pins) begin
+    if (pins !== pins_seen) begin
+      pins_seen   = pins;
+      change_time = $realtime;
+    end
   end
 
   // Flag a move since the previous rising edge, or after time 0 before the
