@@ -110,6 +110,11 @@ $(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_stre
 array_sparse_small_MODULE := test_array_sparse
 array_sparse_small_PARAMS := ROWS=4 COLS=2
 array_sparse_small_TIMEOUT := 900
+$(eval $(call array_test,array_sparse_conv_wide,sparse_conv_wide_cout,42))
+array_sparse_conv_wide_MODULE := test_array_sparse
+$(eval $(call array_test,array_sparse_conv_wide_small,sparse_conv_wide_cout,43))
+array_sparse_conv_wide_small_MODULE := test_array_sparse
+array_sparse_conv_wide_small_PARAMS := ROWS=4 COLS=2
 
 # Sparse rates of M = N = 64 against the 32-bank model with the reload and
 # drain ports in the banks

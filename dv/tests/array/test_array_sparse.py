@@ -470,6 +470,25 @@ async def sparse_conv_streams(dut):
     await run_streams(dut, engine, jobs, "sparse conv")
 
 
+@cocotb.test()
+async def sparse_conv_wide_cout(dut):
+    """Sparse CONVs past 32 output channels, whose later column tiles read every
+    input block with the pixel's own scales."""
+    engine = await start(dut, SEED + 6)
+    rng = np.random.default_rng(SEED + 6)
+    alloc = Allocator()
+    cases = [
+        ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, c_in=32, in_h=4, in_w=4, c_out=40, kernel_h=3, kernel_w=3,
+                 stride=1, pad=1),
+        ConvCase(fm.FMT_E2M1, fm.FMT_E2M1, c_in=64, in_h=5, in_w=4, c_out=48, kernel_h=2, kernel_w=2,
+                 stride=2, pad=0),
+        ConvCase(fm.FMT_MXINT8, fm.FMT_MXINT8, c_in=128, in_h=3, in_w=3, c_out=64, kernel_h=1, kernel_w=1,
+                 stride=1, pad=0),
+    ]
+    jobs = [sparse_conv(engine.spm, alloc, rng, case) for case in cases]
+    await run_streams(dut, engine, jobs, "sparse conv past 32 channels")
+
+
 # Busy fractions of the sparse peak that the specification's targets name
 SPARSE_TARGETS = {fm.FMT_E4M3: 0.90, fm.FMT_MXINT8: 0.95}
 
