@@ -46,6 +46,9 @@ def package_ports():
 
 PORTS = package_ports()
 
+# Second ports of the A lanes, which join reads of one word in one bank
+JOIN_PORTS = range(PORTS["SPM_PORT_A_SECOND0"], PORTS["SPM_PORT_B0"])
+
 
 def lanes_value(signal, enables, lane_bits, label):
     """Integer value of a data bus whose disabled lanes may be unknown."""
@@ -92,8 +95,9 @@ def bank_of(addr, bank_bits=BANK_BITS):
 class Port:
     """One port: responses due, bank queue and the request left waiting for ready."""
 
-    def __init__(self, name):
+    def __init__(self, name, number=None):
         self.name = name
+        self.number = number
         self.due = deque()
         self.last_due = 0
         self.bank_queue = deque()
@@ -104,6 +108,7 @@ class Port:
         self.bank_wait = 0
         self.longest_wait = 0
         self.aged_grants = 0
+        self.joined = 0
 
     def clear(self):
         self.due.clear()
@@ -120,7 +125,8 @@ class PortGroup:
     A read group has valid, ready, addr, rvalid and rdata, and write when the
     port carries it. A write group is a single port with valid, ready, addr,
     write, mask, data and wdone. ``operand`` and ``engine`` give the
-    arbitration class of the ports in the bank model.
+    arbitration class of the ports in the bank model, and ``first`` the
+    scratchpad port number of lane 0.
     """
 
     name: str
@@ -129,6 +135,7 @@ class PortGroup:
     signals: dict
     operand: bool = False
     engine: bool = False
+    first: int = None
     ready_bits: int = 0
     ports: list = field(default_factory=list)
     driven: dict = field(default_factory=dict)
@@ -137,15 +144,16 @@ class PortGroup:
         assert self.kind in ("read", "write"), f"{self.name}: unknown direction {self.kind}"
         assert not (self.operand and self.engine), f"{self.name}: ports of one class only"
         assert self.kind == "read" or self.lanes == 1, f"{self.name}: write ports are modelled one per group"
-        self.ports = [Port(self.name if self.lanes == 1 else f"{self.name}{lane}") for lane in range(self.lanes)]
+        self.ports = [Port(self.name if self.lanes == 1 else f"{self.name}{lane}",
+                           None if self.first is None else self.first + lane) for lane in range(self.lanes)]
 
     @classmethod
-    def from_prefix(cls, dut, prefix, kind, lanes=1, operand=False, engine=False):
+    def from_prefix(cls, dut, prefix, kind, lanes=1, operand=False, engine=False, first=None):
         """Group whose signals are named <prefix>_<field>; write is optional on a read port."""
         fields = READ_FIELDS if kind == "read" else WRITE_FIELDS
         signals = {name: getattr(dut, f"{prefix}_{name}") for name in fields
                    if name != "write" or kind == "write" or hasattr(dut, f"{prefix}_write")}
-        return cls(prefix, kind, lanes, signals, operand, engine)
+        return cls(prefix, kind, lanes, signals, operand, engine, first)
 
     @property
     def banked(self):
@@ -184,10 +192,16 @@ class SpmPorts:
     partial write 4, and a bank grants nothing in the 2 cycles after a
     partial write. Ready is high while the queue had room at the start of
     the cycle.
+
+    With ``joins`` set (the default), a bank that grants a read to one of
+    the A lanes' second ports also serves every other such port whose head
+    reads the same word, as the scratchpad's joined reads do. The joined
+    reads return with the granted one and leave the round robin and aging
+    alone.
     """
 
     def __init__(self, dut, groups, rng, image=None, stall=0.0, read_jitter=0, write_jitter=0,
-                 read_at="return", log_reads=False):
+                 read_at="return", log_reads=False, joins=True):
         assert read_at in ("accept", "return"), f"read_at {read_at}"
         self.dut = dut
         self.groups = groups
@@ -198,6 +212,7 @@ class SpmPorts:
         self.write_jitter = write_jitter
         self.read_at = read_at
         self.banks = False
+        self.joins = joins
         self.bank_next = [0] * (BANK_MASK + 1)
         self.engine_next = [0] * (BANK_MASK + 1)
         self.aged_next = [0] * (BANK_MASK + 1)
@@ -375,11 +390,11 @@ class SpmPorts:
             port.bank_grants += 1
             port.bank_wait += wait
             port.longest_wait = max(port.longest_wait, wait)
-            _, addr, mask, data = port.bank_queue.popleft()
-            if port.bank_queue:
-                port.head_since = max(port.bank_queue[0][0] + 1, cycle + 1)
+            _, addr, mask, data = self._pop_head(port, cycle)
             if mask is None:
                 self._queue_read(port, addr, cycle + GRANT_TO_RVALID)
+                if self.joins and port.number in JOIN_PORTS:
+                    self._join(port, addr, waiting, cycle)
                 continue
             latency = GRANT_TO_FULL_WDONE
             if mask != FULL_MASK:
@@ -388,6 +403,25 @@ class SpmPorts:
             due = max(cycle + latency, port.last_due)
             port.last_due = due
             port.due.append((due, addr, mask, data))
+
+    def _join(self, granted, addr, waiting, cycle):
+        """Serve every other second port of an A lane whose head reads the granted word."""
+        for engine, index, _ in waiting:
+            port = self.engine_ports[index] if engine else self.operand_ports[index]
+            if port is granted or port.number not in JOIN_PORTS:
+                continue
+            _, head_addr, mask, _ = port.bank_queue[0]
+            if mask is None and head_addr == addr:
+                port.joined += 1
+                self._pop_head(port, cycle)
+                self._queue_read(port, addr, cycle + GRANT_TO_RVALID)
+
+    @staticmethod
+    def _pop_head(port, cycle):
+        entry = port.bank_queue.popleft()
+        if port.bank_queue:
+            port.head_since = max(port.bank_queue[0][0] + 1, cycle + 1)
+        return entry
 
     @staticmethod
     def _round_robin(indices, pointers, bank, count):

@@ -14,7 +14,7 @@ from model import formats as fm
 from model import gemm as model_gemm
 from model import pe
 from model.memory import SPM_BYTES, Scratchpad
-from tb.spm_ports import PortGroup, SpmPorts
+from tb.spm_ports import PORTS, PortGroup, SpmPorts
 
 CLOCK_PS = 2500
 
@@ -74,21 +74,27 @@ def macs_per_cycle(fmt_a, fmt_b, rows, cols):
     return rows * cols * 32 // steps_per_block(fmt_a, fmt_b)
 
 
+def spm_joins():
+    """Joined reads of the bank model, on unless SPM_JOINS is 0."""
+    return os.environ.get("SPM_JOINS", "1") != "0"
+
+
 def array_ports(dut, rng, rows, cols, stall, jitter):
     """The A lanes with their second ports, the B lanes and both reload and drain ports, on a
     scratchpad image of random bytes."""
     image = Scratchpad(defined=True)
     image.data[:] = np.random.default_rng(rng.getrandbits(32)).integers(0, 256, SPM_BYTES, dtype=np.uint8)
     groups = [
-        PortGroup.from_prefix(dut, "a", "read", rows, operand=True),
-        PortGroup.from_prefix(dut, "a_second", "read", rows, operand=True),
-        PortGroup.from_prefix(dut, "b", "read", cols, operand=True),
-        PortGroup.from_prefix(dut, "reload", "read", engine=True),
-        PortGroup.from_prefix(dut, "reload_second", "read", engine=True),
-        PortGroup.from_prefix(dut, "drain", "write", engine=True),
-        PortGroup.from_prefix(dut, "drain_second", "write", engine=True),
+        PortGroup.from_prefix(dut, "a", "read", rows, operand=True, first=PORTS["SPM_PORT_A0"]),
+        PortGroup.from_prefix(dut, "a_second", "read", rows, operand=True, first=PORTS["SPM_PORT_A_SECOND0"]),
+        PortGroup.from_prefix(dut, "b", "read", cols, operand=True, first=PORTS["SPM_PORT_B0"]),
+        PortGroup.from_prefix(dut, "reload", "read", engine=True, first=PORTS["SPM_PORT_RELOAD"]),
+        PortGroup.from_prefix(dut, "reload_second", "read", engine=True, first=PORTS["SPM_PORT_RELOAD_SECOND"]),
+        PortGroup.from_prefix(dut, "drain", "write", engine=True, first=PORTS["SPM_PORT_DRAIN"]),
+        PortGroup.from_prefix(dut, "drain_second", "write", engine=True, first=PORTS["SPM_PORT_DRAIN_SECOND"]),
     ]
-    return SpmPorts(dut, groups, rng, image=image, stall=stall, read_jitter=jitter, write_jitter=jitter)
+    return SpmPorts(dut, groups, rng, image=image, stall=stall, read_jitter=jitter, write_jitter=jitter,
+                    joins=spm_joins())
 
 
 def drain_accepted(engine):
@@ -431,6 +437,8 @@ class Engine:
             getattr(dut, name).value = 0
         self.axi = AxiWriteModel(dut, self.rng)
         self.spm = array_ports(dut, self.rng, self.rows, self.cols, spm_stall, spm_jitter)
+        if not self.spm.joins:
+            dut._log.info("bank model without joined reads (SPM_JOINS=0)")
         self.spm.drive_idle()
         import cocotb
 
