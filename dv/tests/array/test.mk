@@ -37,6 +37,8 @@ $(foreach part,1 2,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,
 $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
+$(eval $(call array_test,array_conv_bank_rate,conv_bank_rate,40))
+array_conv_bank_rate_TIMEOUT := 900
 $(eval $(call array_test,array_abort,abort_mid_gemm,16))
 $(eval $(call array_test,array_reset,reset_mid_gemm,17))
 

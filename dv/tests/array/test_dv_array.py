@@ -596,6 +596,32 @@ async def dwconv(dut):
     check_untouched(engine.spm, before, [g for _, g, _ in cases])
 
 
+async def measure_conv(dut, engine, label, depthwise, case, alloc, rng):
+    """Run one CONV or DWCONV alone, check its results against the model and
+    return its busy fraction."""
+    await engine.wait_idle(1000)
+    if depthwise:
+        gemm, expected = place_dwconv(engine.spm, case, alloc, rng)
+        macs = case.m * case.c_in * case.taps
+    else:
+        gemm = place_conv(engine.spm, case, alloc, rng)
+        expected = expected_from_codes(gemm)
+        macs = case.m * case.c_out * case.taps * case.c_in
+    engine.steps = 0
+    engine.first_step = None
+    index = len(engine.done)
+    start = engine.cycle
+    await engine.issue(index, case.descriptor(depthwise=depthwise))
+    await engine.wait_done(index + 1, 100000)
+    assert not engine.done[index][1], f"{label}: done reported an error"
+    check_c(dut, engine.spm, gemm, expected, label)
+    span = engine.last_step - engine.first_step + 1
+    total = engine.done[index][2] - start
+    dut._log.info("RATE %s: %d K-steps in %d cycles, busy %.3f, %d cycles and %.0f MACs per cycle from issue "
+                  "to done", label, engine.steps, span, engine.steps / span, total, macs / total)
+    return engine.steps / span
+
+
 @cocotb.test()
 async def conv_rate(dut):
     """K-step rate of a 3x3 CONV and of 3x3 and 7x7 DWCONVs without scratchpad stalls."""
@@ -609,28 +635,56 @@ async def conv_rate(dut):
         ("DWCONV 3x3 C=16 E4M3", True, (fm.FMT_E4M3, fm.FMT_E4M3, 2 * cols, 8, 8, 2 * cols, 3, 3, 1, 1)),
         ("DWCONV 7x7 C=16 E4M3", True, (fm.FMT_E4M3, fm.FMT_E4M3, 2 * cols, 8, 8, 2 * cols, 7, 7, 1, 3)),
     ):
-        case = ConvCase(*shape)
-        if depthwise:
-            gemm, expected = place_dwconv(engine.spm, case, alloc, rng)
-            macs = case.m * case.c_in * case.taps
-        else:
-            gemm = place_conv(engine.spm, case, alloc, rng)
-            expected = expected_from_codes(gemm)
-            macs = case.m * case.c_out * case.taps * case.c_in
-        engine.steps = 0
-        engine.first_step = None
-        index = len(engine.done)
-        start = engine.cycle
-        await engine.issue(index, case.descriptor(depthwise=depthwise))
-        await engine.wait_done(index + 1, 100000)
-        check_c(dut, engine.spm, gemm, expected, label)
-        span = engine.last_step - engine.first_step + 1
-        total = engine.done[index][2] - start
-        dut._log.info("RATE %s: %d K-steps in %d cycles, busy %.3f, %.0f MACs per cycle from issue to done",
-                      label, engine.steps, span, engine.steps / span, macs / total)
+        busy = await measure_conv(dut, engine, label, depthwise, ConvCase(*shape), alloc, rng)
         if not depthwise:
-            assert engine.steps / span >= 0.97, f"{label}: 36 K-steps per tile did not reach full rate"
-        await engine.wait_idle(200)
+            assert busy >= 0.97, f"{label}: 36 K-steps per tile did not reach full rate"
+
+
+# CONV and DWCONV rates against the 32-bank model with packed input scales.
+# The CONV has 36 K-steps per tile, so the 28-step rule asks for full rate,
+# judged as the tile sweep judges it. The DWCONV figures are stated in whole
+# percent and are judged at that precision.
+CONV_BANK_RUNS = (
+    # label, depthwise, (fmt_a, fmt_b, C, H, W, Cout, kh, kw, stride, pad), required busy, as stated
+    ("CONV 3x3 C=64 E4M3", False, (fm.FMT_E4M3, fm.FMT_E4M3, 64, 8, 8, 16, 3, 3, 1, 1), 0.999, "100%"),
+    ("DWCONV 3x3 C=64 E4M3", True, (fm.FMT_E4M3, fm.FMT_E4M3, 64, 8, 8, 64, 3, 3, 1, 1), 0.365, "37%"),
+    ("DWCONV 7x7 C=64 E4M3", True, (fm.FMT_E4M3, fm.FMT_E4M3, 64, 8, 8, 64, 7, 7, 1, 3), 0.445, "45%"),
+)
+
+
+@cocotb.test()
+async def conv_bank_rate(dut):
+    """A 3x3 CONV and 3x3 and 7x7 DWCONVs with C = 64 and packed input
+    scales against the 32-bank model, each checked against the model before
+    any rate is judged."""
+    rows, cols = dims(dut)
+    assert (rows, cols) == (16, 8), "the CONV and DWCONV rates are stated at 16 by 8"
+    engine = Engine(dut, rows, cols)
+    await engine.start(spm_stall=0.0, spm_jitter=0, seed=SEED + 11)
+    engine.spm.banks = True
+    model = "banks with joined reads" if engine.spm.joins else "banks without joined reads"
+    rng = np.random.default_rng(SEED + 11)
+    alloc = Allocator()
+    results = []
+    for label, depthwise, shape, required, stated in CONV_BANK_RUNS:
+        case = ConvCase(*shape)
+        for port in engine.spm.operand_ports:
+            port.joined = 0
+        busy = await measure_conv(dut, engine, f"{label} {model}", depthwise, case, alloc, rng)
+        assert case.ifm_scale_pitch == case.cblocks, f"{label}: input scales not packed"
+        dut._log.info("%s: %d joined reads", label, sum(port.joined for port in engine.spm.operand_ports))
+        results.append((label, busy, required, stated))
+    engine.spm.banks = False
+
+    # Judge the rates once every result has matched the model
+    missed = []
+    for label, busy, required, stated in results:
+        figure = f"{label} {model} busy {busy:.3f}"
+        if busy < required:
+            missed.append(f"{figure} < {required:.3f} ({stated})")
+        else:
+            dut._log.info("RATE MET: %s >= %.3f (%s)", figure, required, stated)
+    assert not missed, "RATE MISS: " + "; ".join(missed)
 
 
 @cocotb.test()
