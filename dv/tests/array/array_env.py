@@ -97,6 +97,27 @@ def array_ports(dut, rng, rows, cols, stall, jitter):
                     joins=spm_joins())
 
 
+def bank_wait_figures(spm):
+    """Grants, joined reads and mean and longest head wait of each banked port group."""
+    out = []
+    for group in spm.groups:
+        if not group.banked:
+            continue
+        grants = sum(port.bank_grants for port in group.ports)
+        wait = sum(port.bank_wait for port in group.ports)
+        joined = sum(port.joined for port in group.ports)
+        longest = max(port.longest_wait for port in group.ports)
+        mean = wait / grants if grants else 0.0
+        out.append(f"{group.name} {grants} grants {joined} joined, wait {mean:.2f} mean {longest} most")
+    return "; ".join(out)
+
+
+def reset_bank_figures(spm):
+    for group in spm.groups:
+        for port in group.ports:
+            port.bank_grants = port.bank_wait = port.longest_wait = port.aged_grants = port.joined = 0
+
+
 def drain_accepted(engine):
     """Writes that the scratchpad took on both drain ports."""
     return engine.spm.port("drain").accepted + engine.spm.port("drain_second").accepted

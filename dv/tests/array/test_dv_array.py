@@ -15,6 +15,7 @@ from array_env import (
     FP_FORMATS,
     Allocator,
     Engine,
+    bank_wait_figures,
     drain_accepted,
     GemmCase,
     expected_c,
@@ -22,6 +23,7 @@ from array_env import (
     macs_per_cycle,
     place_gemm,
     read_c,
+    reset_bank_figures,
     run_part,
     share_parts,
     steps_per_block,
@@ -668,11 +670,10 @@ async def conv_bank_rate(dut):
     results = []
     for label, depthwise, shape, required, stated in CONV_BANK_RUNS:
         case = ConvCase(*shape)
-        for port in engine.spm.operand_ports:
-            port.joined = 0
+        reset_bank_figures(engine.spm)
         busy = await measure_conv(dut, engine, f"{label} {model}", depthwise, case, alloc, rng)
         assert case.ifm_scale_pitch == case.cblocks, f"{label}: input scales not packed"
-        dut._log.info("%s: %d joined reads", label, sum(port.joined for port in engine.spm.operand_ports))
+        dut._log.info("%s ports: %s", label, bank_wait_figures(engine.spm))
         results.append((label, busy, required, stated))
     engine.spm.banks = False
 
