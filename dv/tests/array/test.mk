@@ -111,7 +111,10 @@ array_sparse_small_PARAMS := ROWS=4 COLS=2
 array_sparse_small_TIMEOUT := 900
 
 # Sparse rates of M = N = 64 against the 32-bank model with the reload and
-# drain ports in the banks
+# drain ports in the banks, E4M3 and MXINT8 apart
 $(eval $(call array_test,array_sparse_rate,sparse_bank_rate,39))
 array_sparse_rate_MODULE := test_array_sparse
 array_sparse_rate_TIMEOUT := 3600
+$(eval $(call array_test,array_sparse_rate_mxint8,mxint8_bank_rate,39))
+array_sparse_rate_mxint8_MODULE := test_array_sparse
+array_sparse_rate_mxint8_TIMEOUT := 2400

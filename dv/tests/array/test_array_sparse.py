@@ -18,6 +18,7 @@ from array_env import (
     place_gemm,
     random_codes,
     read_c,
+    reset_bank_figures,
     steps_per_block,
 )
 from model import formats as fm
@@ -523,8 +524,8 @@ SPARSE_BANK_RUNS = (
     (fm.FMT_E4M3, 1024, True),
     (fm.FMT_E4M3, 512, True),
     (fm.FMT_E4M3, 512, False),
-    (fm.FMT_MXINT8, 1024, True),
 )
+SPARSE_BANK_RUNS_MXINT8 = ((fm.FMT_MXINT8, 1024, True),)
 
 
 def engine_port_figures(spm):
@@ -537,9 +538,8 @@ def engine_port_figures(spm):
     return "; ".join(out)
 
 
-def reset_port_figures(spm):
-    for port in spm.operand_ports + spm.engine_ports:
-        port.bank_grants = port.bank_wait = port.longest_wait = port.aged_grants = 0
+def joined_reads(spm):
+    return sum(port.joined for port in spm.operand_ports)
 
 
 async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
@@ -550,7 +550,7 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
     spm.stall = 0.0
     spm.read_jitter = spm.write_jitter = 0
     spm.banks = banks
-    reset_port_figures(spm)
+    reset_bank_figures(spm)
     rng = np.random.default_rng(SEED + k + acc)
     descriptor, tiles, case = sparse_gemm(spm, Allocator(), rng, fmt, fmt, 64, 64, k, slack=0, acc=acc)
     init = read_c(spm, case) if acc else None
@@ -575,6 +575,7 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
                   span, busy, total, dense_macs)
     if banks:
         dut._log.info("%s engine ports: %s", label, engine_port_figures(spm))
+        dut._log.info("%s: %d joined reads", label, joined_reads(spm))
     assert engine.steps == steps_ideal, f"{label}: K-step count differs from the tile walk"
 
     # Results against the model's dense GEMM on the decompressed B
@@ -588,31 +589,46 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
     return busy
 
 
-@cocotb.test()
-async def sparse_bank_rate(dut):
-    """Sparse GEMMs of M = N = 64 with A rows at their natural pitch against
-    the 32-bank model, whose reload and drain ports contend with the operand
-    lanes, with acc=zero and acc=load."""
+async def bank_rate_runs(dut, runs):
+    """Run sparse GEMMs of M = N = 64 in both acc modes, each checked against
+    the model as it ends, then judge the rates that the specification names."""
     assert dims(dut) == (16, 8), "the sparse rate requirements are stated at 16 by 8"
     engine = await start(dut, SEED + 5)
     names = {fm.FMT_E4M3: "E4M3", fm.FMT_MXINT8: "MXINT8"}
     results = []
-    for fmt, k, banks in SPARSE_BANK_RUNS:
+    for fmt, k, banks in runs:
         for acc in (0, 1):
             label = f"{names[fmt]} K={k} acc={'load' if acc else 'zero'} {'banks' if banks else 'ideal'}"
             busy = await measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label)
             results.append((fmt, k, banks, label, busy))
     engine.spm.banks = False
 
-    # Judge only the runs that the specification names
+    # Judge the rates once every result has matched the model
     missed = []
     for fmt, k, banks, label, busy in results:
         target = SPARSE_BANK_TARGETS.get((fmt, k)) if banks else None
-        dut._log.info("SPARSE RATE SUMMARY %s: busy %.3f%s", label, busy,
-                      f", required {target:.2f}" if target else ", no requirement")
-        if target and busy < target:
-            missed.append(f"{label}: busy {busy:.3f} under {target:.2f}")
-    assert not missed, "; ".join(missed)
+        if not target:
+            dut._log.info("SPARSE RATE SUMMARY %s: busy %.3f, no requirement", label, busy)
+        elif busy < target:
+            missed.append(f"{label} busy {busy:.3f} < {target:.2f}")
+        else:
+            dut._log.info("RATE MET: %s busy %.3f >= %.2f", label, busy, target)
+    assert not missed, "RATE MISS: " + "; ".join(missed)
+
+
+@cocotb.test()
+async def sparse_bank_rate(dut):
+    """Sparse E4M3 GEMMs of M = N = 64 with A rows at their natural pitch
+    against the 32-bank model, whose reload and drain ports contend with the
+    operand lanes, with acc=zero and acc=load."""
+    await bank_rate_runs(dut, SPARSE_BANK_RUNS)
+
+
+@cocotb.test()
+async def mxint8_bank_rate(dut):
+    """Sparse MXINT8 GEMMs of M = N = 64, K = 1,024, against the 32-bank
+    model, with acc=zero and acc=load."""
+    await bank_rate_runs(dut, SPARSE_BANK_RUNS_MXINT8)
 
 
 @cocotb.test()
