@@ -102,7 +102,7 @@ array_out_mem_writer_TIMEOUT := 900
 
 # Sparse GEMM and CONV: the K-steps at the grid boundary against the
 # compressed layout, and the results against the model's dense result
-$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort|sparse_conv_speedup,37))
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort,37))
 array_sparse_streams_MODULE := test_array_sparse
 array_sparse_streams_TIMEOUT := 900
 $(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_streams|sparse_abort,38))
@@ -118,3 +118,8 @@ array_sparse_rate_TIMEOUT := 3600
 $(eval $(call array_test,array_sparse_rate_mxint8,mxint8_bank_rate,39))
 array_sparse_rate_mxint8_MODULE := test_array_sparse
 array_sparse_rate_mxint8_TIMEOUT := 2400
+
+# Sparse against dense 3x3 CONV with C = 128 and packed input scales, 32 banks
+$(eval $(call array_test,array_sparse_conv_speedup,sparse_conv_speedup,41))
+array_sparse_conv_speedup_MODULE := test_array_sparse
+array_sparse_conv_speedup_TIMEOUT := 3600

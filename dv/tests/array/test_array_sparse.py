@@ -1,6 +1,7 @@
 """Sparse operand streams: the K-steps that the issue hands the grid, against
 the compressed layout of the specification."""
 
+import dataclasses
 import os
 
 import cocotb
@@ -12,6 +13,8 @@ from array_env import (
     ConvCase,
     Engine,
     GemmCase,
+    bank_wait_figures,
+    conv_block_bytes,
     expected_c,
     expected_from_codes,
     place_conv,
@@ -667,28 +670,87 @@ CONV_SPEEDUP_TARGET = 1.6
 async def time_job(engine, descriptor):
     """Cycles from issue to done of one descriptor run alone."""
     await engine.wait_idle(1000)
+    engine.steps = 0
+    engine.first_step = None
     start = engine.cycle
     index = len(engine.done)
     await engine.issue(index, descriptor)
     await engine.wait_done(index + 1, 400000)
+    assert not engine.done[index][1], "done reported an error"
     return engine.done[index][2] - start
+
+
+def dense_twin(spm, alloc, case, gemm):
+    """The descriptor and result layout of a sparse CONV run dense: the same
+    input, the decompressed weights stored dense and a C range of its own."""
+    dense = dataclasses.replace(case)
+    cb = case.cblocks
+    tap_bytes = 32 * (-(-cb * conv_block_bytes(case.fmt_b) // 32))
+    dense.w_pitch = case.taps * tap_bytes
+    dense.w_scale_pitch = case.taps * cb
+    dense.w_addr = alloc.take(dense.w_pitch * case.c_out)
+    dense.w_scale_addr = alloc.take(dense.w_scale_pitch * case.c_out, align=1)
+    dense.out_addr = alloc.take(case.out_pitch * case.m)
+    for col in range(case.c_out):
+        for tap in range(case.taps):
+            codes = gemm.b_codes[col, 32 * cb * tap : 32 * cb * (tap + 1)]
+            spm.image.write(dense.w_addr + col * dense.w_pitch + tap * tap_bytes, fm.pack_elements(case.fmt_b, codes))
+        spm.image.write(dense.w_scale_addr + col * dense.w_scale_pitch, bytes(int(s) for s in gemm.b_scales[col]))
+    results = dataclasses.replace(gemm)
+    results.out_addr = dense.out_addr
+    return dense.descriptor(), results
+
+
+def check_results(dut, spm, gemm, expected, label):
+    got = read_c(spm, gemm)
+    bad = np.argwhere(got != expected)
+    if bad.size:
+        row, col = bad[0]
+        raise AssertionError(f"{label}: {len(bad)} of {gemm.m * gemm.n} results differ, first C[{row}][{col}] = "
+                             f"{got[row, col]:#010x}, expected {expected[row, col]:#010x}")
+    dut._log.info("%s: %d results match the model", label, gemm.m * gemm.n)
 
 
 @cocotb.test()
 async def sparse_conv_speedup(dut):
-    """A 3x3 E4M3 CONV with C = 128, dense and sparse, with ideal ports."""
+    """A 3x3 E4M3 CONV with C = 128, 16 by 16 output pixels and 64 output
+    channels, dense and sparse on the same input and decompressed weights,
+    against the 32-bank model with packed input scales."""
+    assert dims(dut) == (16, 8), "the sparse CONV speedup is stated at 16 by 8"
     engine = await start(dut, SEED + 4)
-    engine.spm.stall = 0.0
-    engine.spm.read_jitter = engine.spm.write_jitter = 0
+    spm = engine.spm
+    spm.stall = 0.0
+    spm.read_jitter = spm.write_jitter = 0
+    spm.banks = True
+    reset_bank_figures(spm)
+    model = "banks with joined reads" if spm.joins else "banks without joined reads"
     rng = np.random.default_rng(SEED + 4)
     alloc = Allocator()
-    shape = dict(c_in=128, in_h=8, in_w=8, c_out=16, kernel_h=3, kernel_w=3, stride=1, pad=1)
-    dense_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
-    place_conv(engine.spm, dense_case, alloc, rng)
-    dense = await time_job(engine, dense_case.descriptor())
-    sparse_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
-    descriptor, _, _ = sparse_conv(engine.spm, alloc, rng, sparse_case)
-    sparse = await time_job(engine, descriptor)
-    dut._log.info("SPARSE CONV 3x3 C=128 E4M3: %d cycles dense, %d sparse, %.2f times as fast", dense, sparse,
-                  dense / sparse)
-    assert dense / sparse >= CONV_SPEEDUP_TARGET, f"sparse CONV only {dense / sparse:.2f} times as fast"
+    case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, c_in=128, in_h=16, in_w=16, c_out=64, kernel_h=3, kernel_w=3,
+                    stride=1, pad=1)
+    sparse_descriptor, tiles, gemm = sparse_conv(spm, alloc, rng, case)
+    assert (case.out_h, case.out_w, case.ifm_scale_pitch) == (16, 16, 4), "not the stated CONV with packed scales"
+    dense_descriptor, dense_gemm = dense_twin(spm, alloc, case, gemm)
+    expected = expected_from_codes(gemm)
+    label = f"SPARSE CONV 3x3 C=128 E4M3 16x16 c_out=64 {model}"
+
+    # Run both, then check every result before the speedup is judged
+    dense = await time_job(engine, dense_descriptor)
+    dense_steps = engine.steps
+    dut._log.info("%s: dense %d cycles from issue to done, %d K-steps, %s", label, dense, dense_steps,
+                  bank_wait_figures(spm))
+    reset_bank_figures(spm)
+    sparse = await time_job(engine, sparse_descriptor)
+    sparse_steps = engine.steps
+    dut._log.info("%s: sparse %d cycles from issue to done, %d K-steps, %s", label, sparse, sparse_steps,
+                  bank_wait_figures(spm))
+    spm.banks = False
+    check_results(dut, spm, dense_gemm, expected, f"{label} dense")
+    check_results(dut, spm, gemm, expected, f"{label} sparse")
+    assert dense_steps == 2 * sum(len(tile) for tile in tiles), f"{label}: dense K-step count differs from the walk"
+    assert sparse_steps == sum(len(tile) for tile in tiles), f"{label}: sparse K-step count differs from the walk"
+
+    # Judge the speedup
+    figure = f"{label} speedup {dense / sparse:.3f} ({dense} dense, {sparse} sparse cycles)"
+    assert dense / sparse >= CONV_SPEEDUP_TARGET, f"RATE MISS: {figure} < {CONV_SPEEDUP_TARGET}"
+    dut._log.info("RATE MET: %s >= %s", figure, CONV_SPEEDUP_TARGET)
