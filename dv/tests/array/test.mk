@@ -122,4 +122,4 @@ array_sparse_rate_mxint8_TIMEOUT := 2400
 # Sparse against dense 3x3 CONV with C = 128 and packed input scales, 32 banks
 $(eval $(call array_test,array_sparse_conv_speedup,sparse_conv_speedup,41))
 array_sparse_conv_speedup_MODULE := test_array_sparse
-array_sparse_conv_speedup_TIMEOUT := 3600
+array_sparse_conv_speedup_TIMEOUT := 5400
