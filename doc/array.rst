@@ -602,72 +602,113 @@ scratchpad model above and against a model of the 32 banks. The bank model
 has the scratchpad's address map and a two-entry queue on every operand,
 reload and drain port, and each bank grants one request per cycle in the
 class order of `Scratchpad`_ (Arbitration), with the reload and drain in
-the engine class, aged after 16 cycles at the head of their queues. Reads
-are answered 5 cycles after their grant and full writes counted 2 cycles
-after it. MACs are counted as the dense GEMM on the decompressed B would
-count them.
+the engine class, aged after 16 cycles at the head of their queues. It
+joins reads of one word on the A lanes' second ports as the Arbitration
+section describes. Reads are answered 5 cycles after their grant and full
+writes counted 2 cycles after it. MACs are counted as the dense GEMM on the
+decompressed B would count them.
 
 =============== ====== =========== ============ ============ ============
 Format pair     K      K-steps     Model        Busy cycles  MACs per
                        per tile                 of the array cycle
 =============== ====== =========== ============ ============ ============
 E4M3 x E4M3     1,024  32          Ideal        100%         2,834
-E4M3 x E4M3     1,024  32          Banks        96.2%        2,583
+E4M3 x E4M3     1,024  32          Banks        92.8%        2,533
 MXINT8 x MXINT8 512    64          Ideal        100%         846
-MXINT8 x MXINT8 512    64          Banks        100%         819
+MXINT8 x MXINT8 512    64          Banks        100%         822
 =============== ====== =========== ============ ============ ============
 
 The rate requirements of `Sparsity`_ are measured on GEMMs of 64 by 64
 outputs (32 tiles), so that every tile's drain, and with ``acc=load`` its
 reload, meets the operand lanes in the banks. A rows are at their natural
 pitch, 1 KiB at K = 1,024 and 512 bytes at K = 512, and every result is
-checked against the model's dense GEMM on the decompressed B. The runs are
-in ``make test-array_sparse_rate`` (295 s of CPU for all eight).
+checked against the model's dense GEMM on the decompressed B. The E4M3
+runs are in ``make test-array_sparse_rate`` (150 s of CPU) and the MXINT8
+runs in ``make test-array_sparse_rate_mxint8`` (172 s of CPU).
 
 =============== ====== ======== ====== ====== ======= ========= ============
 Format pair     K      K-steps  acc    Model  Busy    Cycles,   Requirement
                        per tile                       issue to
                                                       done
 =============== ====== ======== ====== ====== ======= ========= ============
-E4M3 x E4M3     1,024  32       zero   Banks  89.0%   1,222     At least 90%
-E4M3 x E4M3     1,024  32       load   Banks  88.1%   1,242     At least 90%
-E4M3 x E4M3     512    16       zero   Banks  62.1%   888       None
-E4M3 x E4M3     512    16       load   Banks  54.5%   1,018     None
+E4M3 x E4M3     1,024  32       zero   Banks  90.4%   1,202     At least 90%
+E4M3 x E4M3     1,024  32       load   Banks  88.2%   1,239     At least 90%
+E4M3 x E4M3     512    16       zero   Banks  62.2%   888       None
+E4M3 x E4M3     512    16       load   Banks  54.3%   1,023     None
 E4M3 x E4M3     512    16       zero   Ideal  62.3%   878       None
 E4M3 x E4M3     512    16       load   Ideal  62.3%   888       None
-MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,161     At least 95%
-MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,176     At least 95%
+MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,160     At least 95%
+MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,174     At least 95%
 =============== ====== ======== ====== ====== ======= ========= ============
 
-The E4M3 GEMM at K = 1,024 misses its requirement in both modes. In runs
-made by hand outside the regression, the same GEMM was 100% busy in both
-modes against the ideal model and 90.6% busy against the bank model with
-only the operand lanes in the banks. So most of the loss comes from operand
-lanes that meet in the banks over 32 tiles, and the reload and drain in the
-banks cost a further 1.6 points with ``acc=zero`` and 2.5 with
-``acc=load``. Their requests waited 1.2 to 1.8 cycles for a grant on
-average and at most 16, and 5 of the 1,536 requests of both runs were
+The E4M3 GEMM at K = 1,024 meets its requirement with ``acc=zero`` and
+misses it with ``acc=load``. Without joined reads the bank model gave 89.0%
+and 88.1%, since only a few of the A lanes' scale reads meet on one word
+(19 and 20 joined reads in the two runs). In runs made by hand outside the
+regression, without joined reads, the same GEMM was 100% busy in both modes
+against the ideal model and 90.6% busy against the bank model with only the
+operand lanes in the banks. So most of the loss comes from operand lanes
+that meet in the banks over 32 tiles, and the reload and drain in the banks
+cost the rest. Their requests waited 1.5 to 1.8 cycles for a grant on
+average and at most 16, and 4 of the 1,536 requests of both runs were
 granted aged. At K = 512 a tile of 16 K-steps is shorter than the 28 of
 full rate, so the ideal model gives 62.3% in both modes. With the banks
-``acc=zero`` stays at 62.1% and ``acc=load`` falls to 54.5%, because the
+``acc=zero`` stays at 62.2% and ``acc=load`` falls to 54.3%, because the
 reload and the drain then make two requests for every row of a 16-cycle
 tile.
 
 A sparse CONV tile has half the K-steps of the dense one in the MX
-floating-point pairs. A 3x3 E4M3 CONV with C = 128, an 8 by 8 input and 16
-output channels took 671 cycles from issue to done dense and 387 sparse
-against the scratchpad model above, 1.73 times as fast.
+floating-point pairs. The testbench ran the CONV of the speedup requirement
+in `Sparsity`_ (3x3 E4M3, C = 128, 16 by 16 output pixels, stride 1, pad 1,
+``c_out`` of 64, input scales packed at 4 bytes a pixel) dense and sparse on
+the same input and decompressed weights, against the 32-bank model
+(``make test-array_sparse_conv_speedup``). With joined reads it took 9,317
+cycles from issue to done dense and 5,742 sparse, 1.62 times as fast.
+Without them it took 10,632 and 9,545 cycles, 1.11 times as fast. In both
+runs the dense results of output channels 32 to 63 differ from the model,
+so the test fails on its result check before the speedup is judged. Runs
+made by hand against the model without banks, dense at C = 32, 64 and 128
+and sparse at C = 32, with 33 to 64 output channels, gave wrong results for
+every output channel from 32 on.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
-28-step rule applies. A 3x3 E4M3 CONV with 64 input channels (36 K-steps
-per tile) measured 100% busy, 1,536 MACs per cycle from issue to done. A
-DWCONV tile has one K-step per tap, and every tap costs each lane two
-scratchpad reads (the word of the pixel or tap and its scale word). An A
-lane makes them on its two ports, but the one B lane that reads the tap's
-weights has a single port, so DWCONV is bound by that port at one tap every
-two cycles. A 7x7 E4M3 DWCONV measured 45% busy (52 MACs per cycle from issue
-to done) and a 3x3 one 37% (31 MACs per cycle), where the 9-step tiles are
-also bound by the drain.
+28-step rule applies. A DWCONV tile has one K-step per tap, and every tap
+costs each lane two scratchpad reads (the word of the pixel or tap and its
+scale word). An A lane makes them on its two ports, but the one B lane that
+reads the tap's weights has a single port, so DWCONV is bound by that port
+at one tap every two cycles. The 9-step tiles of a 3x3 DWCONV are also
+bound by the drain. The cases below must keep the array at least as busy
+as their requirement.
+
+Every A lane reads its own pixel's scale word at every tap on its second
+port. With packed input scales (``ifm_scale_pitch`` of ``ceil(C / 32)``,
+the layout that a QUANT of the activations writes) the 16 lanes of a stripe
+ask one bank for one or two words, which the bank serves as joined reads.
+The testbench measured E4M3 convolutions of an 8 by 8 input with stride 1,
+16 output channels for CONV, and packed input scales, against the
+scratchpad model above and against the 32-bank model with and without
+joined reads. Busy counts as in `array rate`_, and MACs per cycle run from
+issue to done:
+
+============ ==== ======== ================ ====== ======== ============
+Case         C    K-steps  Model            Busy   MACs per Requirement
+                  per tile                         cycle
+============ ==== ======== ================ ====== ======== ============
+CONV 3x3     64   36       Ideal            100%   1,536    100%
+CONV 3x3     64   36       Banks, joins     93.8%  1,442    100%
+CONV 3x3     64   36       Banks, no joins  36.0%  645      100%
+DWCONV 3x3   16   9        Ideal            36.7%  31       37%
+DWCONV 3x3   64   9        Banks, joins     35.1%  40       37%
+DWCONV 3x3   64   9        Banks, no joins  9.6%   12       37%
+DWCONV 7x7   16   49       Ideal            44.7%  52       45%
+DWCONV 7x7   64   49       Banks, joins     43.0%  54       45%
+DWCONV 7x7   64   49       Banks, no joins  12.3%  16       45%
+============ ==== ======== ================ ====== ======== ============
+
+The DWCONV requirements are stated in whole percent and are judged at that
+precision. Against the bank model with joined reads, all three cases miss
+their requirements (``make test-array_conv_bank_rate``). The runs against
+the ideal model are in ``make test-array_conv_rate``.
 
 Transposed BF16 operands keep the BF16 rate. The testbench ran a BF16 GEMM
 of 32 by 16 outputs with K = 1,024 (256 K-steps per tile) untransposed and
