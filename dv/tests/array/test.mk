@@ -37,6 +37,13 @@ $(foreach part,1 2,$(eval $(call array_part,array_tile_sweep,gemm_tile_sweep,15,
 $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
+# Joined reads of the testbench's bank model
+TESTS += array_bank_model
+array_bank_model_KIND := pytest
+array_bank_model_FILES := dv/tests/array/bank_model_tests.py
+array_bank_model_DIR := dv/tests/array
+array_bank_model_TIMEOUT := 120
+
 $(eval $(call array_test,array_conv_bank_rate,conv_bank_rate,40))
 array_conv_bank_rate_TIMEOUT := 900
 $(eval $(call array_test,array_abort,abort_mid_gemm,16))
