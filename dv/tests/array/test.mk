@@ -38,6 +38,15 @@ $(eval $(call array_test,array_conv,conv_im2col,20))
 $(eval $(call array_test,array_dwconv,dwconv,21))
 $(eval $(call array_test,array_conv_wide,conv_wide_cout,40))
 $(eval $(call array_test,array_conv_rate,conv_rate,22))
+# Joined reads of the testbench's bank model
+TESTS += array_bank_model
+array_bank_model_KIND := pytest
+array_bank_model_FILES := dv/tests/array/bank_model_tests.py
+array_bank_model_DIR := dv/tests/array
+array_bank_model_TIMEOUT := 120
+
+$(eval $(call array_test,array_conv_bank_rate,conv_bank_rate,40))
+array_conv_bank_rate_TIMEOUT := 900
 $(eval $(call array_test,array_abort,abort_mid_gemm,16))
 $(eval $(call array_test,array_reset,reset_mid_gemm,17))
 
@@ -103,7 +112,7 @@ array_out_mem_writer_TIMEOUT := 900
 
 # Sparse GEMM and CONV: the K-steps at the grid boundary against the
 # compressed layout, and the results against the model's dense result
-$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort|sparse_conv_speedup,37))
+$(eval $(call array_test,array_sparse_streams,sparse_gemm_streams|sparse_conv_streams|sparse_rate|sparse_abort,37))
 array_sparse_streams_MODULE := test_array_sparse
 array_sparse_streams_TIMEOUT := 900
 $(eval $(call array_test,array_sparse_small,sparse_gemm_streams|sparse_conv_streams|sparse_abort,38))
@@ -117,7 +126,15 @@ array_sparse_conv_wide_small_MODULE := test_array_sparse
 array_sparse_conv_wide_small_PARAMS := ROWS=4 COLS=2
 
 # Sparse rates of M = N = 64 against the 32-bank model with the reload and
-# drain ports in the banks
+# drain ports in the banks, E4M3 and MXINT8 apart
 $(eval $(call array_test,array_sparse_rate,sparse_bank_rate,39))
 array_sparse_rate_MODULE := test_array_sparse
 array_sparse_rate_TIMEOUT := 3600
+$(eval $(call array_test,array_sparse_rate_mxint8,mxint8_bank_rate,39))
+array_sparse_rate_mxint8_MODULE := test_array_sparse
+array_sparse_rate_mxint8_TIMEOUT := 2400
+
+# Sparse against dense 3x3 CONV with C = 128 and packed input scales, 32 banks
+$(eval $(call array_test,array_sparse_conv_speedup,sparse_conv_speedup,41))
+array_sparse_conv_speedup_MODULE := test_array_sparse
+array_sparse_conv_speedup_TIMEOUT := 5400

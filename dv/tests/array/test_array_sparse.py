@@ -1,6 +1,7 @@
 """Sparse operand streams: the K-steps that the issue hands the grid, against
 the compressed layout of the specification."""
 
+import dataclasses
 import os
 
 import cocotb
@@ -12,12 +13,15 @@ from array_env import (
     ConvCase,
     Engine,
     GemmCase,
+    bank_wait_figures,
+    conv_block_bytes,
     expected_c,
     expected_from_codes,
     place_conv,
     place_gemm,
     random_codes,
     read_c,
+    reset_bank_figures,
     steps_per_block,
 )
 from model import formats as fm
@@ -542,8 +546,8 @@ SPARSE_BANK_RUNS = (
     (fm.FMT_E4M3, 1024, True),
     (fm.FMT_E4M3, 512, True),
     (fm.FMT_E4M3, 512, False),
-    (fm.FMT_MXINT8, 1024, True),
 )
+SPARSE_BANK_RUNS_MXINT8 = ((fm.FMT_MXINT8, 1024, True),)
 
 
 def engine_port_figures(spm):
@@ -556,9 +560,8 @@ def engine_port_figures(spm):
     return "; ".join(out)
 
 
-def reset_port_figures(spm):
-    for port in spm.operand_ports + spm.engine_ports:
-        port.bank_grants = port.bank_wait = port.longest_wait = port.aged_grants = 0
+def joined_reads(spm):
+    return sum(port.joined for port in spm.operand_ports)
 
 
 async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
@@ -569,7 +572,7 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
     spm.stall = 0.0
     spm.read_jitter = spm.write_jitter = 0
     spm.banks = banks
-    reset_port_figures(spm)
+    reset_bank_figures(spm)
     rng = np.random.default_rng(SEED + k + acc)
     descriptor, tiles, case = sparse_gemm(spm, Allocator(), rng, fmt, fmt, 64, 64, k, slack=0, acc=acc)
     init = read_c(spm, case) if acc else None
@@ -594,6 +597,7 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
                   span, busy, total, dense_macs)
     if banks:
         dut._log.info("%s engine ports: %s", label, engine_port_figures(spm))
+        dut._log.info("%s: %d joined reads", label, joined_reads(spm))
     assert engine.steps == steps_ideal, f"{label}: K-step count differs from the tile walk"
 
     # Results against the model's dense GEMM on the decompressed B
@@ -607,31 +611,46 @@ async def measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label):
     return busy
 
 
-@cocotb.test()
-async def sparse_bank_rate(dut):
-    """Sparse GEMMs of M = N = 64 with A rows at their natural pitch against
-    the 32-bank model, whose reload and drain ports contend with the operand
-    lanes, with acc=zero and acc=load."""
+async def bank_rate_runs(dut, runs):
+    """Run sparse GEMMs of M = N = 64 in both acc modes, each checked against
+    the model as it ends, then judge the rates that the specification names."""
     assert dims(dut) == (16, 8), "the sparse rate requirements are stated at 16 by 8"
     engine = await start(dut, SEED + 5)
     names = {fm.FMT_E4M3: "E4M3", fm.FMT_MXINT8: "MXINT8"}
     results = []
-    for fmt, k, banks in SPARSE_BANK_RUNS:
+    for fmt, k, banks in runs:
         for acc in (0, 1):
             label = f"{names[fmt]} K={k} acc={'load' if acc else 'zero'} {'banks' if banks else 'ideal'}"
             busy = await measure_sparse_gemm(dut, engine, fmt, k, acc, banks, label)
             results.append((fmt, k, banks, label, busy))
     engine.spm.banks = False
 
-    # Judge only the runs that the specification names
+    # Judge the rates once every result has matched the model
     missed = []
     for fmt, k, banks, label, busy in results:
         target = SPARSE_BANK_TARGETS.get((fmt, k)) if banks else None
-        dut._log.info("SPARSE RATE SUMMARY %s: busy %.3f%s", label, busy,
-                      f", required {target:.2f}" if target else ", no requirement")
-        if target and busy < target:
-            missed.append(f"{label}: busy {busy:.3f} under {target:.2f}")
-    assert not missed, "; ".join(missed)
+        if not target:
+            dut._log.info("SPARSE RATE SUMMARY %s: busy %.3f, no requirement", label, busy)
+        elif busy < target:
+            missed.append(f"{label} busy {busy:.3f} < {target:.2f}")
+        else:
+            dut._log.info("RATE MET: %s busy %.3f >= %.2f", label, busy, target)
+    assert not missed, "RATE MISS: " + "; ".join(missed)
+
+
+@cocotb.test()
+async def sparse_bank_rate(dut):
+    """Sparse E4M3 GEMMs of M = N = 64 with A rows at their natural pitch
+    against the 32-bank model, whose reload and drain ports contend with the
+    operand lanes, with acc=zero and acc=load."""
+    await bank_rate_runs(dut, SPARSE_BANK_RUNS)
+
+
+@cocotb.test()
+async def mxint8_bank_rate(dut):
+    """Sparse MXINT8 GEMMs of M = N = 64, K = 1,024, against the 32-bank
+    model, with acc=zero and acc=load."""
+    await bank_rate_runs(dut, SPARSE_BANK_RUNS_MXINT8)
 
 
 @cocotb.test()
@@ -670,28 +689,87 @@ CONV_SPEEDUP_TARGET = 1.6
 async def time_job(engine, descriptor):
     """Cycles from issue to done of one descriptor run alone."""
     await engine.wait_idle(1000)
+    engine.steps = 0
+    engine.first_step = None
     start = engine.cycle
     index = len(engine.done)
     await engine.issue(index, descriptor)
     await engine.wait_done(index + 1, 400000)
+    assert not engine.done[index][1], "done reported an error"
     return engine.done[index][2] - start
+
+
+def dense_twin(spm, alloc, case, gemm):
+    """The descriptor and result layout of a sparse CONV run dense: the same
+    input, the decompressed weights stored dense and a C range of its own."""
+    dense = dataclasses.replace(case)
+    cb = case.cblocks
+    tap_bytes = 32 * (-(-cb * conv_block_bytes(case.fmt_b) // 32))
+    dense.w_pitch = case.taps * tap_bytes
+    dense.w_scale_pitch = case.taps * cb
+    dense.w_addr = alloc.take(dense.w_pitch * case.c_out)
+    dense.w_scale_addr = alloc.take(dense.w_scale_pitch * case.c_out, align=1)
+    dense.out_addr = alloc.take(case.out_pitch * case.m)
+    for col in range(case.c_out):
+        for tap in range(case.taps):
+            codes = gemm.b_codes[col, 32 * cb * tap : 32 * cb * (tap + 1)]
+            spm.image.write(dense.w_addr + col * dense.w_pitch + tap * tap_bytes, fm.pack_elements(case.fmt_b, codes))
+        spm.image.write(dense.w_scale_addr + col * dense.w_scale_pitch, bytes(int(s) for s in gemm.b_scales[col]))
+    results = dataclasses.replace(gemm)
+    results.out_addr = dense.out_addr
+    return dense.descriptor(), results
+
+
+def check_results(dut, spm, gemm, expected, label):
+    got = read_c(spm, gemm)
+    bad = np.argwhere(got != expected)
+    if bad.size:
+        row, col = bad[0]
+        raise AssertionError(f"{label}: {len(bad)} of {gemm.m * gemm.n} results differ, first C[{row}][{col}] = "
+                             f"{got[row, col]:#010x}, expected {expected[row, col]:#010x}")
+    dut._log.info("%s: %d results match the model", label, gemm.m * gemm.n)
 
 
 @cocotb.test()
 async def sparse_conv_speedup(dut):
-    """A 3x3 E4M3 CONV with C = 128, dense and sparse, with ideal ports."""
+    """A 3x3 E4M3 CONV with C = 128, 16 by 16 output pixels and 64 output
+    channels, dense and sparse on the same input and decompressed weights,
+    against the 32-bank model with packed input scales."""
+    assert dims(dut) == (16, 8), "the sparse CONV speedup is stated at 16 by 8"
     engine = await start(dut, SEED + 4)
-    engine.spm.stall = 0.0
-    engine.spm.read_jitter = engine.spm.write_jitter = 0
+    spm = engine.spm
+    spm.stall = 0.0
+    spm.read_jitter = spm.write_jitter = 0
+    spm.banks = True
+    reset_bank_figures(spm)
+    model = "banks with joined reads" if spm.joins else "banks without joined reads"
     rng = np.random.default_rng(SEED + 4)
     alloc = Allocator()
-    shape = dict(c_in=128, in_h=8, in_w=8, c_out=16, kernel_h=3, kernel_w=3, stride=1, pad=1)
-    dense_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
-    place_conv(engine.spm, dense_case, alloc, rng)
-    dense = await time_job(engine, dense_case.descriptor())
-    sparse_case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, **shape)
-    descriptor, _, _ = sparse_conv(engine.spm, alloc, rng, sparse_case)
-    sparse = await time_job(engine, descriptor)
-    dut._log.info("SPARSE CONV 3x3 C=128 E4M3: %d cycles dense, %d sparse, %.2f times as fast", dense, sparse,
-                  dense / sparse)
-    assert dense / sparse >= CONV_SPEEDUP_TARGET, f"sparse CONV only {dense / sparse:.2f} times as fast"
+    case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, c_in=128, in_h=16, in_w=16, c_out=64, kernel_h=3, kernel_w=3,
+                    stride=1, pad=1)
+    sparse_descriptor, tiles, gemm = sparse_conv(spm, alloc, rng, case)
+    assert (case.out_h, case.out_w, case.ifm_scale_pitch) == (16, 16, 4), "not the stated CONV with packed scales"
+    dense_descriptor, dense_gemm = dense_twin(spm, alloc, case, gemm)
+    expected = expected_from_codes(gemm)
+    label = f"SPARSE CONV 3x3 C=128 E4M3 16x16 c_out=64 {model}"
+
+    # Run both, then check every result before the speedup is judged
+    dense = await time_job(engine, dense_descriptor)
+    dense_steps = engine.steps
+    dut._log.info("%s: dense %d cycles from issue to done, %d K-steps, %s", label, dense, dense_steps,
+                  bank_wait_figures(spm))
+    reset_bank_figures(spm)
+    sparse = await time_job(engine, sparse_descriptor)
+    sparse_steps = engine.steps
+    dut._log.info("%s: sparse %d cycles from issue to done, %d K-steps, %s", label, sparse, sparse_steps,
+                  bank_wait_figures(spm))
+    spm.banks = False
+    check_results(dut, spm, dense_gemm, expected, f"{label} dense")
+    check_results(dut, spm, gemm, expected, f"{label} sparse")
+    assert dense_steps == 2 * sum(len(tile) for tile in tiles), f"{label}: dense K-step count differs from the walk"
+    assert sparse_steps == sum(len(tile) for tile in tiles), f"{label}: sparse K-step count differs from the walk"
+
+    # Judge the speedup
+    figure = f"{label} speedup {dense / sparse:.3f} ({dense} dense, {sparse} sparse cycles)"
+    assert dense / sparse >= CONV_SPEEDUP_TARGET, f"RATE MISS: {figure} < {CONV_SPEEDUP_TARGET}"
+    dut._log.info("RATE MET: %s >= %s", figure, CONV_SPEEDUP_TARGET)
