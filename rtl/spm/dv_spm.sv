@@ -2,6 +2,8 @@
 
 module dv_spm
   import dv_pkg::SPM_PORTS;
+  import dv_pkg::SPM_PORT_A_SECOND0;
+  import dv_pkg::SPM_PORT_B0;
   import dv_pkg::SPM_PORT_RELOAD;
   import dv_pkg::SPM_PORT_DMA_RD0;
   import dv_pkg::SPM_PORT_DMA_WR0;
@@ -27,9 +29,12 @@ module dv_spm
   localparam int unsigned DMA_READ_AGE_LIMIT = 4;
   localparam int unsigned WINDOW_SLOTS = 8;
   localparam int unsigned WINDOW_TAGS = 32;
+  localparam int unsigned JOIN_FIRST = SPM_PORT_A_SECOND0;
+  localparam int unsigned JOIN_PORTS = SPM_PORT_B0 - SPM_PORT_A_SECOND0;
 
   logic [PORTS-1:0] port_bank_valid;
   logic [BANK_W-1:0] port_bank_index[PORTS];
+  logic [SPM_WADDR_W-1:0] port_bank_addr[PORTS];
   logic [PORTS-1:0] port_bank_urgent;
   logic [PORTS-1:0] port_bank_write;
   logic [PORTS-1:0] port_bank_partial;
@@ -37,6 +42,10 @@ module dv_spm
   logic [PORTS-1:0] bank_port_grant[BANKS];
   logic [PORTS-1:0] xbar_port_req[BANKS];
   logic [PORTS-1:0] xbar_port_grant;
+  logic [SPM_PORT_DMA_WR0-1:0] queue_port_take;
+  logic [JOIN_PORTS-1:0] join_head_read;
+  logic [JOIN_PORTS-1:0] join_same_word[JOIN_PORTS];
+  logic [JOIN_PORTS-1:0] join_port_take;
   logic [SPM_WORD_W-1:0] bank_port_rdata[BANKS];
   logic [PORTS-1:0] xbar_port_urgent[BANKS];
   logic [PORTS-1:0] xbar_port_partial[BANKS];
@@ -89,6 +98,7 @@ module dv_spm
 
       assign port_bank_valid[p]   = 1'b0;
       assign port_bank_index[p]   = '0;
+      assign port_bank_addr[p]    = '0;
       assign port_bank_urgent[p]  = 1'b0;
       assign port_bank_write[p]   = 1'b0;
       assign port_bank_partial[p] = 1'b0;
@@ -107,14 +117,15 @@ module dv_spm
           .port_spm_req     (port_spm_req[p]),
           .port_bank_valid  (port_bank_valid[p]),
           .port_bank_index  (port_bank_index[p]),
+          .port_bank_addr   (port_bank_addr[p]),
           .port_bank_urgent (port_bank_urgent[p]),
           .port_bank_write  (port_bank_write[p]),
           .port_bank_partial(port_bank_partial[p]),
-          .bank_port_grant  (xbar_port_grant[p]),
+          .bank_port_grant  (queue_port_take[p]),
           .port_bank_entry  (port_bank_entry[p])
       );
 
-      assign ret_grant[p] = xbar_port_grant[p];
+      assign ret_grant[p] = queue_port_take[p];
       assign ret_bank[p] = port_bank_index[p];
       assign window_bank_req[p] = '0;
       assign window_bank_urgent[p] = '0;
@@ -159,6 +170,40 @@ module dv_spm
     xbar_port_grant = '0;
     for (int b = 0; b < BANKS; b++) begin
       xbar_port_grant = xbar_port_grant | bank_port_grant[b];
+    end
+  end
+
+  // Compare the read heads of the second A ports word by word. The
+  // compare runs from the queue flops beside the arbitration, so a join
+  // adds only an AND-OR after the grant.
+  always_comb begin
+    for (int j = 0; j < JOIN_PORTS; j++) begin
+      join_head_read[j] = port_bank_valid[JOIN_FIRST+j] && !port_bank_write[JOIN_FIRST+j];
+    end
+    for (int i = 0; i < JOIN_PORTS; i++) begin
+      for (int j = 0; j < JOIN_PORTS; j++) begin
+        join_same_word[i][j] = (i != j) && join_head_read[i] && join_head_read[j]
+            && (port_bank_addr[JOIN_FIRST+i] == port_bank_addr[JOIN_FIRST+j]);
+      end
+    end
+  end
+
+  // Serve a waiting read of the granted word with the grant
+  always_comb begin
+    for (int j = 0; j < JOIN_PORTS; j++) begin
+      join_port_take[j] = 1'b0;
+      for (int i = 0; i < JOIN_PORTS; i++) begin
+        join_port_take[j] = join_port_take[j]
+            || (xbar_port_grant[JOIN_FIRST+i] && join_same_word[i][j]);
+      end
+    end
+  end
+
+  // Pop granted and joined heads
+  always_comb begin
+    queue_port_take = xbar_port_grant[SPM_PORT_DMA_WR0-1:0];
+    for (int j = 0; j < JOIN_PORTS; j++) begin
+      queue_port_take[JOIN_FIRST+j] = xbar_port_grant[JOIN_FIRST+j] || join_port_take[j];
     end
   end
 

@@ -1,6 +1,7 @@
 // Scratchpad port request queue
 
 module dv_spm_port
+  import dv_pkg::SPM_WADDR_W;
   import dv_pkg::dv_spm_req_t;
   import dv_pkg::spm_bank_of;
 #(
@@ -11,18 +12,19 @@ module dv_spm_port
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     port_spm_valid,
-    output logic                     spm_port_ready,
-    input  dv_spm_req_t              port_spm_req,
-    output logic                     port_bank_valid,
-    output logic        [BANK_W-1:0] port_bank_index,
-    output logic                     port_bank_urgent,
-    output logic                     port_bank_write,
-    output logic                     port_bank_partial,
-    input  logic                     bank_port_grant,
-    output dv_spm_req_t              port_bank_entry
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          port_spm_valid,
+    output logic                          spm_port_ready,
+    input  dv_spm_req_t                   port_spm_req,
+    output logic                          port_bank_valid,
+    output logic        [     BANK_W-1:0] port_bank_index,
+    output logic        [SPM_WADDR_W-1:0] port_bank_addr,
+    output logic                          port_bank_urgent,
+    output logic                          port_bank_write,
+    output logic                          port_bank_partial,
+    input  logic                          bank_port_grant,
+    output dv_spm_req_t                   port_bank_entry
 );
 
   localparam int unsigned SLOTS = 2;
@@ -119,6 +121,7 @@ module dv_spm_port
   // Present the head
   assign port_bank_valid   = (queue_count_q != '0);
   assign port_bank_index   = queue_bank_q[queue_rd_ptr_q];
+  assign port_bank_addr    = queue_req_q[queue_rd_ptr_q].addr;
   assign port_bank_write   = queue_req_q[queue_rd_ptr_q].write;
   assign port_bank_partial = queue_partial_q[queue_rd_ptr_q];
   assign port_bank_urgent  = AGING && (queue_age_q[queue_rd_ptr_q] == AGE_W'(AGE_LIMIT));
