@@ -5,6 +5,8 @@ module dv_spm_arb_checker #(
     parameter int unsigned ENGINE_PORTS = 10,
     parameter int unsigned DMA_PORTS = 4,
     parameter int unsigned AGE_LIMIT = 16,
+    parameter int unsigned JOIN_FIRST = 0,
+    parameter int unsigned JOIN_PORTS = 0,
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
     localparam int unsigned LOWER_PORTS = ENGINE_PORTS + DMA_PORTS
 ) (
@@ -63,9 +65,12 @@ module dv_spm_arb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_port_grant & port_arb_partial) != '0 |=> arb_port_grant == '0 ##1 arb_port_grant == '0);
 
-  // Grant every request within its class bound
+  // Grant every request within its class bound. A joined read leaves its
+  // queue without a grant of the bank, so the scratchpad checker holds the
+  // ports that join to their bound instead.
   for (genvar p = 0; p < PORTS; p++) begin : g_wait
     localparam int unsigned BOUND = (p < OPERAND_PORTS) ? OPERAND_BOUND : LOWER_BOUND;
+    localparam bit JOINS = (p >= JOIN_FIRST) && (p < JOIN_FIRST + JOIN_PORTS);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -78,12 +83,12 @@ module dv_spm_arb_checker #(
     end
 
     a_bounded_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q[p] <= WAIT_W'(BOUND));
+    assert property (@(posedge clk) disable iff (!rst_n) JOINS || (wait_q[p] <= WAIT_W'(BOUND)));
 
     // Hold a request until it is granted
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_arb_req[p] && !arb_port_grant[p] |=> port_arb_req[p]);
+        !JOINS && port_arb_req[p] && !arb_port_grant[p] |=> port_arb_req[p]);
   end
 
 endmodule

@@ -1,12 +1,20 @@
 // Scratchpad checkers
 
-bind dv_spm dv_spm_checker u_dv_spm_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .port_spm_valid(port_spm_valid),
-    .spm_port_ready(spm_port_ready),
-    .port_spm_req  (port_spm_req),
-    .spm_port_rsp  (spm_port_rsp)
+bind dv_spm dv_spm_checker #(
+    .JOIN_PORTS(JOIN_PORTS)
+) u_dv_spm_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_spm_valid (port_spm_valid),
+    .spm_port_ready (spm_port_ready),
+    .port_spm_req   (port_spm_req),
+    .spm_port_rsp   (spm_port_rsp),
+    .port_bank_valid(port_bank_valid),
+    .port_bank_write(port_bank_write),
+    .port_bank_addr (port_bank_addr),
+    .xbar_port_grant(xbar_port_grant),
+    .queue_port_take(queue_port_take),
+    .join_port_take (join_port_take)
 );
 
 bind dv_spm_port dv_spm_port_checker #(
@@ -28,7 +36,9 @@ bind dv_spm_port dv_spm_port_checker #(
 bind dv_spm_arb dv_spm_arb_checker #(
     .OPERAND_PORTS(OPERAND_PORTS),
     .ENGINE_PORTS (ENGINE_PORTS),
-    .DMA_PORTS    (DMA_PORTS)
+    .DMA_PORTS    (DMA_PORTS),
+    .JOIN_FIRST   (dv_pkg::SPM_PORT_A_SECOND0),
+    .JOIN_PORTS   (dv_pkg::SPM_PORT_B0 - dv_pkg::SPM_PORT_A_SECOND0)
 ) u_dv_spm_arb_checker (
     .clk              (clk),
     .rst_n            (rst_n),
