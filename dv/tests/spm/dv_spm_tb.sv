@@ -10,6 +10,8 @@
 module dv_spm_tb;
 
   import dv_pkg::SPM_PORTS;
+  import dv_pkg::SPM_PORT_A_SECOND0;
+  import dv_pkg::SPM_PORT_B0;
   import dv_pkg::SPM_PORT_RELOAD;
   import dv_pkg::SPM_PORT_DMA_RD0;
   import dv_pkg::SPM_WORD_W;
@@ -114,6 +116,9 @@ module dv_spm_tb;
   int run_max_wait[CLASSES];
   int min_wait[CLASSES];
   int wait_count[CLASSES];
+  int returned_words[int];
+  word_t expect_value[int];
+  int joined_reads;
 
   // Stimulus controls
   int rate[PORTS];
@@ -381,6 +386,10 @@ module dv_spm_tb;
     end
   endfunction
 
+  function automatic bit is_second_a(int port);
+    return port >= SPM_PORT_A_SECOND0 && port < SPM_PORT_B0;
+  endfunction
+
   function automatic int outstanding(int port);
     return pend_read[port].size() + pend_write[port].size();
   endfunction
@@ -388,6 +397,7 @@ module dv_spm_tb;
   // Sample responses and handshakes, then drive the next requests
   always @(posedge clk) begin
     cycle++;
+    returned_words.delete();
     if (!rst_n) begin
       if (spm_port_ready != '0) fail("ready while in reset");
       for (int p = 0; p < PORTS; p++) begin
@@ -416,7 +426,16 @@ module dv_spm_tb;
                    ));
             end
             check_read(p, read, spm_port_rsp[p].rdata);
+            if (expect_value.exists(read.word)) begin
+              if (spm_port_rsp[p].rdata !== expect_value[read.word]) begin
+                fail($sformatf("port %0d read an unexpected value of word %0d", p, read.word));
+              end
+            end
             resolve(p, 1'b1, cycle - GRANT_TO_RETURN);
+            if (is_second_a(p)) begin
+              if (returned_words.exists(read.word)) returned_words[read.word]++;
+              else returned_words[read.word] = 1;
+            end
           end
         end else if (spm_port_rsp[p].rvalid !== 1'b0) begin
           fail($sformatf("port %0d rvalid unknown", p));
@@ -487,6 +506,10 @@ module dv_spm_tb;
         end
       end
     end
+
+    // Count reads of one word returned together on second A ports. A bank
+    // returns one read a cycle, so every further one was joined.
+    foreach (returned_words[word]) joined_reads += returned_words[word] - 1;
 
     // Next requests: hold a request until it is accepted
     for (int p = 0; p < PORTS; p++) begin
@@ -646,10 +669,122 @@ module dv_spm_tb;
     wait_idle(2000);
   endtask
 
+
+  // Bank of a word, from the address map
+  function automatic int bank_of(int word);
+    int low;
+    int high;
+    low  = word % BANKS;
+    high = (word / BANKS) % BANKS;
+    return low ^ high ^ ((high % 2) * (BANKS / 2));
+  endfunction
+
+  // Write one word from a port that does not join, and wait until it is counted
+  task automatic write_word(int word, word_t data, mask_t mask);
+    int writer;
+    writer = $urandom_range(SPM_PORT_B0, SPM_PORT_DMA_RD0 + 1);
+    wait_idle(2000);
+    @(negedge clk);
+    port_spm_req[writer]   = '{addr: SPM_WADDR_W'(word), write: 1'b1, mask: mask, data: data};
+    port_spm_valid[writer] = 1'b1;
+    wait_idle(2000);
+    for (int i = 0; i < BYTES; i++) begin
+      if (mask[i]) expect_value[word][8*i+:8] = data[8*i+:8];
+    end
+  endtask
+
+  // Read a word and then a second word on each of the given second A ports,
+  // each port starting up to stagger cycles late. With contention the first
+  // A ports read other words of the first word's bank meanwhile.
+  task automatic join_reads(int readers[$], int word, int other, int stagger, bit contended);
+    int start [PORTS];
+    int issued[PORTS];
+    int left;
+    foreach (readers[r]) begin
+      start[readers[r]]  = $urandom_range(stagger);
+      issued[readers[r]] = 0;
+    end
+    if (contended) begin
+      set_all(0, 0, 0, 2, ADDR_BANK);
+      for (int p = 0; p < SPM_PORT_A_SECOND0; p++) begin
+        rate[p]   = 100;
+        target[p] = bank_of(word);
+      end
+      stim_on = 1'b1;
+    end
+
+    // Present each port's two reads in turn, holding each until accepted
+    left = 2 * readers.size();
+    for (int t = 0; left > 0 && t < 1000; t++) begin
+      @(negedge clk);
+      foreach (readers[r]) begin
+        int p;
+        p = readers[r];
+        if (t >= start[p] && issued[p] < 2 && !port_spm_valid[p]) begin
+          port_spm_req[p] = '{
+              addr: SPM_WADDR_W'(issued[p] == 0 ? word : other),
+              write: 1'b0,
+              mask: '0,
+              data: '0
+          };
+          port_spm_valid[p] = 1'b1;
+          issued[p]++;
+          left--;
+        end
+      end
+    end
+    if (left != 0) fail("joined reads were not all presented");
+    stim_on = 1'b0;
+    wait_idle(5000);
+  endtask
+
+  // One round: write both words, read them on several second A ports, write
+  // the first word again and read it once more
+  task automatic join_round(int readers_count, int stagger, bit contended);
+    int shuffled[$];
+    int readers [$];
+    int word;
+    int other;
+    int joins;
+    bit exact;
+    for (int p = SPM_PORT_A_SECOND0; p < SPM_PORT_B0; p++) shuffled.push_back(p);
+    shuffled.shuffle();
+    for (int r = 0; r < readers_count; r++) readers.push_back(shuffled[r]);
+    word = $urandom_range(WORDS - 1);
+    for (int tries = 0; tries < 1000; tries++) begin
+      bit same_bank;
+      other = $urandom_range(WORDS - 1);
+      same_bank = (bank_of(other) == bank_of(word));
+      if (other != word && same_bank == contended) break;
+    end
+
+    // Without contention only reads of one word meet in a bank, so every
+    // read must return in the fewest cycles
+    exact = !contended;
+    write_word(word, pick_data(), '1);
+    write_word(other, pick_data(), '1);
+    joins = joined_reads;
+    exact_latency = exact;
+    join_reads(readers, word, other, stagger, contended);
+    exact_latency = 1'b0;
+    joins = joined_reads - joins;
+    if (exact && stagger == 0 && joins != 2 * (readers_count - 1)) begin
+      fail($sformatf("reads at once on %0d ports joined %0d times", readers_count, joins));
+    end
+
+    write_word(word, pick_data(), contended ? mask_t'($urandom()) : '1);
+    exact_latency = exact;
+    join_reads(readers, word, other, stagger, contended);
+    exact_latency = 1'b0;
+    expect_value.delete();
+  endtask
+
   initial begin
     int phase_cycles;
+    int join_rounds;
     cycle = 0;
     errors = 0;
+    joined_reads = 0;
     next_write_id = 0;
     reads_checked = 0;
     writes_confirmed = 0;
@@ -717,6 +852,35 @@ module dv_spm_tb;
     end
     wait_idle(5000);
     $display("[%0d] fill done, %0d writes counted", cycle, writes_confirmed);
+
+    // Joined reads on the second A ports, alone with +join_rounds
+    if ($value$plusargs("join_rounds=%d", join_rounds)) begin
+      int contended_joins;
+      $display("[%0d] phase joined reads", cycle);
+      for (int round = 0; round < join_rounds; round++) begin
+        join_round(2 + $urandom_range(14), 0, 1'b0);
+      end
+      join_round(SPM_PORT_B0 - SPM_PORT_A_SECOND0, 0, 1'b0);
+      for (int round = 0; round < join_rounds; round++) begin
+        join_round(2 + $urandom_range(14), $urandom_range(1, 4), 1'b0);
+      end
+      contended_joins = joined_reads;
+      for (int round = 0; round < join_rounds; round++) begin
+        join_round(2 + $urandom_range(14), $urandom_range(4), 1'b1);
+      end
+      contended_joins = joined_reads - contended_joins;
+      $display("[%0d] joined reads: %0d, %0d of them under contention", cycle, joined_reads,
+               contended_joins);
+      if (contended_joins == 0) fail("no read joined under contention");
+      $display("[%0d] end: %0d reads checked, %0d writes counted, %0d errors", cycle,
+               reads_checked, writes_confirmed, errors);
+      if (errors == 0 && reads_checked > 0) begin
+        $display("spm testbench PASSED");
+      end else begin
+        $error("spm testbench FAILED");
+      end
+      $finish;
+    end
 
     // Random traffic on every port
     $display("[%0d] phase random", cycle);
@@ -814,8 +978,8 @@ module dv_spm_tb;
     stim_on = 1'b0;
     wait_idle(5000);
 
-    $display("[%0d] end: %0d reads checked, %0d writes counted, %0d errors", cycle, reads_checked,
-             writes_confirmed, errors);
+    $display("[%0d] end: %0d reads checked, %0d writes counted, %0d errors, %0d reads joined",
+             cycle, reads_checked, writes_confirmed, errors, joined_reads);
     $display(
         "longest head wait of a read: operand %0d (bound %0d), engine %0d, dma %0d (bound %0d)",
         run_max_wait[CLASS_OPERAND], OPERAND_BOUND, run_max_wait[CLASS_ENGINE],

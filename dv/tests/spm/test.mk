@@ -29,3 +29,13 @@ spm_full_FILES := $(SPM_TB_FILES)
 spm_full_PARAMS := BANKS=32 BANK_WORDS=1024
 spm_full_PLUSARGS := +cycles=3000
 spm_full_SEED := 37
+
+# Joined reads of one word on the second A ports, at once, staggered and
+# contended, with writes of the word before and after, at the shipped size
+TESTS += spm_join
+spm_join_KIND := sv
+spm_join_TOP := dv_spm_tb
+spm_join_FILES := $(SPM_TB_FILES)
+spm_join_PARAMS := BANKS=32 BANK_WORDS=1024
+spm_join_PLUSARGS := +join_rounds=20
+spm_join_SEED := 41
