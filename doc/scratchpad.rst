@@ -195,8 +195,24 @@ is waiting, the next grant follows the class order instead. So aged and
 other requests alternate, and aged traffic alone cannot starve the operand
 lanes.
 
+The second A ports (16 to 31, ``SPM_PORT_A_SECOND0`` and the fifteen after
+it) take part in joined reads. In a cycle in which a bank grants one of
+these ports a read of word ``w``, every other one of these ports whose queue
+head in that cycle is a read of the same word ``w`` is served by that grant.
+Such a joined read leaves its queue in the same cycle as if it had been
+granted, and its response returns in the same cycle as the granted read's,
+with the same data. The arbitration of the bank is unchanged. It still
+grants exactly one request per cycle by the class order and round robin
+above, and its round-robin state and aging move only by that grant. A
+joined read is never also granted by a bank. Joins apply only to reads,
+only among ports 16 to 31, and only within one bank in one cycle, which
+holds every read of one word. At each kernel tap of a CONV or DWCONV the A
+lanes read the scale word of their own pixel, and with packed scales the
+pixels of a stripe share one or two words, so one grant serves them all.
+
 Every request is granted within a bound, counted in cycles from the first
-cycle it is at the head of its queue to its grant cycle:
+cycle it is at the head of its queue to its grant cycle, or to the cycle in
+which it joins a granted read:
 
 ============== =========== =====================================================
 Class          Bound       Reason
@@ -286,18 +302,24 @@ Verification
 The testbench ``dv/tests/spm/dv_spm_tb.sv`` drives random traffic on all 54
 ports and checks every read against a model of the ordering rules above.
 It also runs reset under traffic, class priority, wait bounds, the address
-map and partial writes from several ports to one word. The bound checkers
-in ``dv/bind/spm/`` assert the grant, priority, wait and merge rules on
-every bank during these runs. The longest head wait of a read over each
-run, measured from the port timing on the default simulator with ``make test-spm_reduced
+map and partial writes from several ports to one word. With
+``+join_rounds`` (``spm_join``) it reads one word on 2 to 16 second A ports
+at once, staggered by up to four cycles, and beside first A port reads of
+other words of its bank, between writes of that word. Without other traffic
+in the bank every one of these reads must return in 6 cycles, which only a
+join allows, and the reads that return together in one cycle are counted as
+joins. The bound checkers in ``dv/bind/spm/`` assert the grant, priority,
+wait and merge rules on every bank during these runs, and the join rule on
+the second A ports. The longest head wait of a read over each run, measured
+from the port timing on the default simulator with ``make test-spm_reduced
 test-spm_eight_banks test-spm_full``, was:
 
 ==================== ====== =========== ========= ========= ========= ======
 Test                 Banks  Bank words  Operand   Engine    DMA       Seed
 ==================== ====== =========== ========= ========= ========= ======
-``spm_reduced``      4      256         165       67        58        11
-``spm_eight_banks``  8      512         177       67        67        23
-``spm_full``         32     1024        176       79        69        37
+``spm_reduced``      4      256         171       67        62        11
+``spm_eight_banks``  8      512         171       66        63        23
+``spm_full``         32     1024        173       65        71        37
 ==================== ====== =========== ========= ========= ========= ======
 
 In the class priority phase the testbench checks that no DMA read port is
