@@ -38,3 +38,13 @@ spm_reset_cut_FILES := $(SPM_TB_FILES)
 spm_reset_cut_PARAMS := BANKS=8 BANK_WORDS=512
 spm_reset_cut_PLUSARGS := +cut_rounds=200
 spm_reset_cut_SEED := 5
+
+# Joined reads of one word on the second A ports, at once, staggered and
+# contended, with writes of the word before and after, at the shipped size
+TESTS += spm_join
+spm_join_KIND := sv
+spm_join_TOP := dv_spm_tb
+spm_join_FILES := $(SPM_TB_FILES)
+spm_join_PARAMS := BANKS=32 BANK_WORDS=1024
+spm_join_PLUSARGS := +join_rounds=20
+spm_join_SEED := 41
