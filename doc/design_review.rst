@@ -642,8 +642,8 @@ rows after them are faults found while the feature was built.
      - ``array_sparse_streams`` (``sparse_rate``), ``array_sparse_rate``
        (32 tiles with the reload and drain ports in the bank model),
        ``array_rate``, ``array_out_mem_rate_*``, ``top_perf_sparse``
-     - Runs; ``array_sparse_rate`` misses 90% at K = 1,024 (see the known
-       issues)
+     - Runs; ``array_sparse_rate`` misses 90% at K = 1,024 with
+       ``acc=load`` (see the known issues)
    * - P2
      - Sparse E4M3 GEMM with K = 1,024 and A at its 1 KiB pitch: with the
        bank map ``w[4:0] XOR w[9:5]`` the 16 lockstep A lanes use the 16
@@ -668,7 +668,8 @@ rows after them are faults found while the feature was built.
        32-byte boundaries.
      - ``sparse_conv`` against the model and onnxruntime on the
        decompressed weights, ``array_sparse_streams``
-       (``sparse_conv_streams``, ``sparse_conv_speedup``), ``model_sparse``
+       (``sparse_conv_streams``), ``array_sparse_conv_speedup``,
+       ``model_sparse``
      - Runs
    * - P4
      - A row holds NaN (or an E5M2 Inf) at a position that its group's
@@ -712,4 +713,120 @@ rows after them are faults found while the feature was built.
        between sparse K-steps (see the known issues in the README).
      - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
        ``spm_eight_banks``, ``spm_full``, the arbitration proofs
+     - Runs
+
+Faults found after release 1.2
+------------------------------
+
+These faults were found in the release 1.2 tree by tests and reviews of its
+claims. Joined reads change the scratchpad's arbitration, so their rule was
+fixed before the RTL and the array testbench's bank model was written from it
+apart from the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 16 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - 47
+     - A CONV with more than 32 output channels, dense or 2:4 sparse, in any
+       format pair: from the column tile that holds channel 32 on, A block
+       ``j`` of a pixel is scaled by byte ``j + c0 / 32``, the next block's
+       scale or the next pixel's. Every output of channels 32 and up is
+       wrong. No test had more than 32 output channels.
+     - High
+     - The walk adds the channel tile's block offset to the A scale address
+       only in DWCONV, whose lanes read the one block that holds the tile's
+       channels. The other per-tile offsets of the walk were already
+       DWCONV-only or right for CONV.
+     - ``array_conv_wide``, ``array_conv_wide_small``,
+       ``array_sparse_conv_wide``, ``array_sparse_conv_wide_small``,
+       ``top_conv_wide_inference``, ``top_conv_wide_training``,
+       ``top_conv_wide_shipped``
+     - Runs
+   * - 48
+     - A 3x3 E4M3 CONV with C = 64 and packed input scales (2 bytes a
+       pixel): every A lane reads its pixel's scale word at every tap, the
+       16 lanes of a stripe ask one bank for the same word, and a tap takes
+       about 16 cycles. 0.363 busy against full rate, DWCONV 0.123 and
+       0.097, and the sparse CONV speedup 1.13 against 1.6. The rate figures
+       had been measured against a scratchpad model without banks.
+     - Medium
+     - Joined reads: a read of a granted word on the second A ports is
+       served by the grant (Scratchpad, Arbitration). The CONV now runs at
+       0.932 and the DWCONVs at 0.429 and 0.351 at the top level, still
+       short of their figures (see the known issues in the README).
+     - ``top_conv_rate_packed``, ``top_dwconv7_rate_packed``,
+       ``top_dwconv3_rate_packed``, ``array_conv_bank_rate``,
+       ``array_sparse_conv_speedup``, ``spm_join``, the scratchpad
+       checker's join assertions
+     - Runs; the rate tests are listed known issues
+   * - 49
+     - Reset asserted for 1 to 4 cycles with R beats and B responses
+       outstanding: ``m_axi_rready`` and ``m_axi_bready`` are 1 from the
+       first edge in reset, because the emptied R and B FIFOs show room.
+     - Medium
+     - Both readies are ANDed with the synchronized reset, and the Clock and
+       reset section names them. A top checker holds every handshake signal
+       that section names low while in reset.
+     - ``top_reset_ready_inference``, ``top_reset_ready_training``, the top
+       checker in ``top_reset``, ``top_reset_inference`` and
+       ``top_reset_training``
+     - Runs
+   * - 50
+     - Reset asserted during a scratchpad access: the macro enables are
+       cleared by the asynchronous reset, so CE and WE move at any time in
+       the cycle, inside the macro's setup and hold window, and a macro may
+       write part of a word. Neither zero-delay simulation nor timing
+       analysis can show it.
+     - High
+     - The flops that drive the macro enables are cleared at the first clock
+       edge in reset. An access registered before reset is carried out
+       whole, and a merge whose write half is still pending is not carried
+       out (Scratchpad, Reset).
+     - ``spm_reset_cut``, the SRAM pin checker in every scratchpad and top
+       test, ``make gate-reset`` with the same check on the netlist macros
+     - Runs; ``make gate-reset`` outside CI
+   * - 51
+     - The training build had no layout: ``make pnr`` laid out the PE and
+       the tile with ``TRAINING = 0``, so the BF16 decode, the transpose
+       stages and the result-store writer had no hold repair or routed
+       equivalence.
+     - Medium
+     - ``make pnr`` lays out the training build of the PE and the tile, with
+       the two transpose stages as proof units of their own.
+     - ``make pnr``
+     - Outside CI
+   * - 52
+     - The sparse CONV speedup was measured on an 8 x 8 input with 16 output
+       channels against a scratchpad model without banks, not on the case
+       that the Sparsity section states.
+     - Medium
+     - The check runs the stated CONV (C = 128, 16 x 16 outputs, 64 output
+       channels) against the 32-bank model with packed input scales, and
+       checks both results against the model.
+     - ``array_sparse_conv_speedup``
+     - Runs
+   * - 53
+     - A test on the known-issue list passed CI whatever it failed on, a
+       data mismatch, a time-out or no result included, and a mutant whose
+       test was listed counted as survived without a run.
+     - High
+     - A listed test passes only when every failure it shows matches the
+       rate miss that its line allows. Rate figures are judged after every
+       data check, and the MXINT8 sparse rate is a test of its own.
+     - ``make test``, ``make mutants``
+     - Runs
+   * - 54
+     - The coverage step judged only the line and branch percentages, so a
+       missed cover point or an exclusion that matched nothing passed.
+     - Medium
+     - The report fails on any bin or cover property that is not hit and
+       not excluded, and on an exclusion that matches no point.
+     - ``make coverage``
      - Runs
