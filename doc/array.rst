@@ -666,14 +666,11 @@ floating-point pairs. The testbench ran the CONV of the speedup requirement
 in `Sparsity`_ (3x3 E4M3, C = 128, 16 by 16 output pixels, stride 1, pad 1,
 ``c_out`` of 64, input scales packed at 4 bytes a pixel) dense and sparse on
 the same input and decompressed weights, against the 32-bank model
-(``make test-array_sparse_conv_speedup``). With joined reads it took 9,317
-cycles from issue to done dense and 5,742 sparse, 1.62 times as fast.
-Without them it took 10,632 and 9,545 cycles, 1.11 times as fast. In both
-runs the dense results of output channels 32 to 63 differ from the model,
-so the test fails on its result check before the speedup is judged. Runs
-made by hand against the model without banks, dense at C = 32, 64 and 128
-and sparse at C = 32, with 33 to 64 output channels, gave wrong results for
-every output channel from 32 on.
+(``make test-array_sparse_conv_speedup``). It took 9,317 cycles from issue
+to done dense and 5,615 sparse, 1.66 times as fast, and both results match
+the model. Without joined reads in the bank model the same CONV is about
+1.1 times as fast, because its packed scales then cost a tap about 16
+cycles.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A DWCONV tile has one K-step per tap, and every tap
