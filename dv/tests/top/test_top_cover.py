@@ -302,49 +302,65 @@ class FlushMonitor:
 
 @cocotb.test()
 async def abort_result_rows(dut):
-    """A DMA read error aborts a GEMM whose out=mem result rows wait behind 16 slow writes, then a clean job."""
+    """DMA read errors abort GEMMs whose out=mem result rows wait behind 16 slow writes, each followed by a clean job."""
     env = Env(dut, config=MemoryConfig.stalls(0.0, read_latency=100, write_latency=400))
     await env.start()
     expect(env.training == 1, "this test needs the training build")
     rng = np.random.default_rng(env.seed)
     model = env.new_model()
-    ring = enc.Ring(RING_BASE, 64)
+    ring = enc.Ring(RING_BASE, 256)
     m, n, k = 32, 8, 32
-
-    # Load the operands and the VEC rows, whose VEC releases the failing load once the GEMM runs
-    loads_a, scales_a = operand_loads(env, model, rng, SOURCE, 0x0, k, m, sem=1)
-    loads_b, scales_b = operand_loads(env, model, rng, SOURCE + 0x20000, 0x800, k, n, sem=1)
-    values = rng.standard_normal(32 * 64).astype(np.float32).tobytes()
-    env.load(model, SOURCE + 0x40000, values)
-    bad = SOURCE + 0x60000
-    env.load(model, bad, garbage(rng, 0x100))
-    env.add_error(model, bad + 0x40, bad + 0x80, RESP_SLVERR, on_write=False)
-    gemm = enc.Gemm(fmt_a=0, fmt_b=0, out_kind=enc.OUT_MEM, m=m, n=n, k=k, a_addr=0x0, a_pitch=k, a_scale_addr=scales_a,
-                    a_scale_pitch=1, b_addr=0x800, b_pitch=k, b_scale_addr=scales_b, b_scale_pitch=1, out_addr=0x1000,
-                    out_mem_addr=DEST, out_pitch=64, panel=1)
-    vec = enc.Vec(ops=enc.VEC_GELU, rows=32, cols=64, src_addr=0x2000, dst_addr=0x4000, src_pitch=256, dst_pitch=256,
-                  **enc.signal_fields(3))
-    body = loads_a + loads_b + [
-        dma_load(SOURCE + 0x40000, 0x2000, len(values), sem=2),
-        wait(enc.QUEUE_ARRAY, 1, 4),
-        gemm,
-        wait(enc.QUEUE_VQ, 2, 1),
-        vec,
-        wait(enc.QUEUE_DMA, 3, 1),
-        dma_load(bad, 0x6000, 0x100),
-    ]
-    ring.add_job(1, body, record_addr(1))
-    env.load(model, SOURCE + 0x80000, garbage(rng, 0x200))
-    ring.add_job(2, [dma_load(SOURCE + 0x80000, 0x6000, 0x200, sem=1), wait(enc.QUEUE_DMA, 1, 1), dma_store(0x6000, DEST + 0x10000, 0x200)],
-                 record_addr(2), irq=1)
-    dut._log.info("job 1: GEMM %dx%d to memory with 400-cycle writes, aborted by SLVERR on a load; job 2 clean", m, n)
     flush = FlushMonitor(dut)
-    results = await env.run(ring, model, use_irq=True, max_cycles=300_000)
-    expect(results[0].error == ERR_DMA_RD_SLVERR and results[1].status == STATUS_OK, "model outcome is not SLVERR then OK")
-    await check_abort_reported(env, model, ERR_DMA_RD_SLVERR)
+
+    # Sweep the failing load's latency over a row period of the writer, so
+    # that some abort meets rows waiting however the pipeline's timing moves
+    hits = []
+    for round_index, bad_latency in enumerate(range(40, 85, 5)):
+        job = 2 * round_index + 1
+        base = SOURCE + 0x100000 * round_index
+
+        # Load the operands and the VEC rows, whose VEC releases the failing load once the GEMM runs
+        loads_a, scales_a = operand_loads(env, model, rng, base, 0x0, k, m, sem=1)
+        loads_b, scales_b = operand_loads(env, model, rng, base + 0x20000, 0x800, k, n, sem=1)
+        values = rng.standard_normal(32 * 64).astype(np.float32).tobytes()
+        env.load(model, base + 0x40000, values)
+        bad = base + 0x60000
+        env.load(model, bad, garbage(rng, 0x100))
+        env.add_error(model, bad + 0x40, bad + 0x80, RESP_SLVERR, on_write=False)
+        env.mem.add_latency(bad, bad + 0x100, read=bad_latency)
+        gemm = enc.Gemm(fmt_a=0, fmt_b=0, out_kind=enc.OUT_MEM, m=m, n=n, k=k, a_addr=0x0, a_pitch=k, a_scale_addr=scales_a,
+                        a_scale_pitch=1, b_addr=0x800, b_pitch=k, b_scale_addr=scales_b, b_scale_pitch=1, out_addr=0x1000,
+                        out_mem_addr=DEST + 0x100000 * round_index, out_pitch=64, panel=1)
+        vec = enc.Vec(ops=enc.VEC_GELU, rows=32, cols=64, src_addr=0x2000, dst_addr=0x4000, src_pitch=256, dst_pitch=256,
+                      **enc.signal_fields(3))
+        body = loads_a + loads_b + [
+            dma_load(base + 0x40000, 0x2000, len(values), sem=2),
+            wait(enc.QUEUE_ARRAY, 1, 4),
+            gemm,
+            wait(enc.QUEUE_VQ, 2, 1),
+            vec,
+            wait(enc.QUEUE_DMA, 3, 1),
+            dma_load(bad, 0x6000, 0x100),
+        ]
+        ring.add_job(job, body, record_addr(job))
+        env.load(model, base + 0x80000, garbage(rng, 0x200))
+        ring.add_job(job + 1, [dma_load(base + 0x80000, 0x6000, 0x200, sem=1), wait(enc.QUEUE_DMA, 1, 1),
+                               dma_store(0x6000, DEST + 0x100000 * round_index + 0x10000, 0x200)], record_addr(job + 1), irq=1)
+        dut._log.info("job %d: GEMM %dx%d to memory with 400-cycle writes, aborted by SLVERR on a load of %d cycles; job %d clean",
+                      job, m, n, bad_latency, job + 1)
+        before = flush.hits
+        if round_index == 0:
+            results = await env.run(ring, model, use_irq=True, max_cycles=300_000)
+        else:
+            results = await env.run_more(ring, model, use_irq=True, max_cycles=300_000)
+        expect(results[0].error == ERR_DMA_RD_SLVERR and results[1].status == STATUS_OK, "model outcome is not SLVERR then OK")
+        await check_abort_reported(env, model, ERR_DMA_RD_SLVERR)
+        hits.append(flush.hits - before)
+        dut._log.info("failing load of %d cycles: %d abort cycles with result rows waiting in the array writer",
+                      bad_latency, hits[-1])
     flush.task.cancel()
-    dut._log.info("abort cycles with result rows waiting in the array writer: %d", flush.hits)
-    expect(flush.hits > 0, "the abort found no result row waiting in the array writer")
+    dut._log.info("abort cycles with result rows waiting in the array writer, by round: %s", hits)
+    expect(sum(hits) > 0, "no abort found a result row waiting in the array writer")
 
 
 # DMA writes behind operand reads
