@@ -45,19 +45,23 @@ def source_path(name):
 
 
 def read_exclusions(path):
-    """Exclusions as (file, first, last, reason); a line without a reason is an error."""
+    """Exclusions as (file, first, last, reason, line number, scope); a line without a reason is an error.
+
+    A rule on a dv/bind/ line may end in '@TOP', which limits it to the
+    instances of that testbench top.
+    """
     rules = []
-    pattern = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+    pattern = re.compile(r"^(\S+?):(\d+)(?:-(\d+))?(?:@(\S+))?\s+(\S.*)$")
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
         match = pattern.match(text)
         if not match:
-            raise ValueError(f"{path}:{number}: expected 'file:line[-line] reason', got: {text}")
+            raise ValueError(f"{path}:{number}: expected 'file:line[-line][@top] reason', got: {text}")
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        rules.append((match.group(1), first, last, match.group(4), number))
+        rules.append((match.group(1), first, last, match.group(5), number, match.group(4)))
     return rules
 
 
@@ -146,8 +150,9 @@ def main():
     judged_rules = [rule for rule in rules if not units or unit_of(rule[0]) in units]
     used_rules = set()
 
-    def excluded_by(path, line):
-        rule = next((r for r in judged_rules if r[0] == path and r[1] <= line <= r[2]), None)
+    def excluded_by(path, line, instance=""):
+        rule = next((r for r in judged_rules if r[0] == path and r[1] <= line <= r[2]
+                     and (r[5] is None or instance.split(".")[0] == r[5])), None)
         if rule is not None:
             used_rules.add(rule[4])
         return rule is not None
@@ -170,7 +175,7 @@ def main():
         if kind == "covergroup":
             name = fields.get("h", "")
             seen_groups.add(name.split(".")[0])
-            if excluded_by(path, line):
+            if excluded_by(path, line, name):
                 excluded_covers += 1
             else:
                 bins[name] += count
@@ -178,7 +183,7 @@ def main():
             continue
         if kind == "user":
             seen_cover_files.add(path)
-            if excluded_by(path, line):
+            if excluded_by(path, line, fields.get("h", "")):
                 excluded_covers += 1
             else:
                 covers[(path, line, fields.get("o", ""), fields.get("h", ""))] += count
