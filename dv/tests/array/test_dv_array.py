@@ -531,14 +531,49 @@ async def reset_mid_gemm(dut):
     check_c(dut, engine.spm, case, expected, "GEMM after reset")
 
 
+async def run_conv_shapes(dut, seed, shapes, wide=False):
+    """Issue one CONV per shape back to back, then check every result against the model.
+
+    With wide, a label names the output channels, and the channels that
+    differ are logged before the results are checked.
+    """
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=seed)
+    rng = np.random.default_rng(seed)
+    alloc = Allocator()
+    cases = []
+    for index, (fa, fb, c, h, w, cout, kh, kw, s, p) in enumerate(shapes):
+        case = ConvCase(fa, fb, c, h, w, cout, kh, kw, s, p)
+        gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
+        cases.append((case, gemm, expected_from_codes(gemm)))
+    before = engine.spm.image.data.copy()
+    for index, (case, _, _) in enumerate(cases):
+        await engine.issue(index, case.descriptor())
+    await engine.wait_done(len(cases), 300000)
+    assert [d[0] for d in engine.done] == list(range(len(cases))), f"done out of order: {engine.done}"
+
+    # Name each case, and with wide log the channels that differ first
+    labels = []
+    for case, gemm, expected in cases:
+        formats = f"CONV {fm.FORMAT_NAMES[case.fmt_a]}x{fm.FORMAT_NAMES[case.fmt_b]} C={case.c_in} "
+        if wide:
+            label = formats + f"Cout={case.c_out} {case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w}"
+            wrong = np.unique(np.argwhere(read_c(engine.spm, gemm) != expected)[:, 1])
+            if wrong.size:
+                dut._log.info("%s: output channels %s differ from the model", label, wrong.tolist())
+        else:
+            label = formats + (f"{case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w} stride {case.stride} "
+                               f"pad {case.pad}")
+        labels.append(label)
+    for (case, gemm, expected), label in zip(cases, labels):
+        check_c(dut, engine.spm, gemm, expected, label)
+    check_untouched(engine.spm, before, [g for _, g, _ in cases])
+
+
 @cocotb.test()
 async def conv_im2col(dut):
     """Convolutions with padding, strides 1 to 4, kernels up to 7x7 and channel tails."""
-    rows, cols = dims(dut)
-    engine = Engine(dut, rows, cols)
-    await engine.start(seed=SEED + 8)
-    rng = np.random.default_rng(SEED + 8)
-    alloc = Allocator()
     shapes = [
         # fmt_a, fmt_b, C, H, W, Cout, kh, kw, stride, pad
         (fm.FMT_MXINT8, fm.FMT_MXINT8, 3, 9, 9, 8, 7, 7, 2, 3),
@@ -548,58 +583,19 @@ async def conv_im2col(dut):
         (fm.FMT_E2M1, fm.FMT_E2M1, 33, 5, 7, 16, 1, 1, 1, 0),
         (fm.FMT_E5M2, fm.FMT_E2M1, 8, 6, 6, 3, 2, 3, 3, 0),
     ]
-    cases = []
-    for index, (fa, fb, c, h, w, cout, kh, kw, s, p) in enumerate(shapes):
-        case = ConvCase(fa, fb, c, h, w, cout, kh, kw, s, p)
-        gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
-        cases.append((case, gemm, expected_from_codes(gemm)))
-    before = engine.spm.image.data.copy()
-    for index, (case, _, _) in enumerate(cases):
-        await engine.issue(index, case.descriptor())
-    await engine.wait_done(len(cases), 300000)
-    assert [d[0] for d in engine.done] == list(range(len(cases))), f"done out of order: {engine.done}"
-    for case, gemm, expected in cases:
-        label = (f"CONV {fm.FORMAT_NAMES[case.fmt_a]}x{fm.FORMAT_NAMES[case.fmt_b]} C={case.c_in} "
-                 f"{case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w} stride {case.stride} pad {case.pad}")
-        check_c(dut, engine.spm, gemm, expected, label)
-    check_untouched(engine.spm, before, [g for _, g, _ in cases])
+    await run_conv_shapes(dut, SEED + 8, shapes)
 
 
 @cocotb.test()
 async def conv_wide_cout(dut):
     """CONVs past 32 output channels: every column tile scales each input block by the pixel's own scale byte."""
-    rows, cols = dims(dut)
-    engine = Engine(dut, rows, cols)
-    await engine.start(seed=SEED + 44)
-    rng = np.random.default_rng(SEED + 44)
-    alloc = Allocator()
     shapes = [
         # fmt_a, fmt_b, C, H, W, Cout, kh, kw, stride, pad
         (fm.FMT_E5M2, fm.FMT_E2M3, 32, 5, 5, 40, 3, 3, 2, 1),
         (fm.FMT_E4M3, fm.FMT_E4M3, 64, 4, 4, 48, 3, 3, 1, 1),
         (fm.FMT_MXINT8, fm.FMT_MXINT8, 128, 3, 5, 64, 1, 1, 1, 0),
     ]
-    cases = []
-    for index, (fa, fb, c, h, w, cout, kh, kw, s, p) in enumerate(shapes):
-        case = ConvCase(fa, fb, c, h, w, cout, kh, kw, s, p)
-        gemm = place_conv(engine.spm, case, alloc, rng, slack=index % 2)
-        cases.append((case, gemm, expected_from_codes(gemm)))
-    before = engine.spm.image.data.copy()
-    for index, (case, _, _) in enumerate(cases):
-        await engine.issue(index, case.descriptor())
-    await engine.wait_done(len(cases), 300000)
-    assert [d[0] for d in engine.done] == list(range(len(cases))), f"done out of order: {engine.done}"
-    labels = []
-    for case, gemm, expected in cases:
-        label = (f"CONV {fm.FORMAT_NAMES[case.fmt_a]}x{fm.FORMAT_NAMES[case.fmt_b]} C={case.c_in} "
-                 f"Cout={case.c_out} {case.in_h}x{case.in_w} kernel {case.kernel_h}x{case.kernel_w}")
-        wrong = np.unique(np.argwhere(read_c(engine.spm, gemm) != expected)[:, 1])
-        if wrong.size:
-            dut._log.info("%s: output channels %s differ from the model", label, wrong.tolist())
-        labels.append(label)
-    for (case, gemm, expected), label in zip(cases, labels):
-        check_c(dut, engine.spm, gemm, expected, label)
-    check_untouched(engine.spm, before, [g for _, g, _ in cases])
+    await run_conv_shapes(dut, SEED + 44, shapes, wide=True)
 
 
 @cocotb.test()
