@@ -260,15 +260,16 @@ is set by a ring halt (see below), which also clears ``ENABLE``; setting
 ``ENABLE`` again clears ``HALTED``.
 
 The first ring fetch (AR valid) comes 3 cycles after ``STATUS.STOPPED``
-falls. A write to ``RING_BASE``, ``RING_LOG2`` or ``HEAD`` is checked
-against ``STOPPED`` as a read taken in the same cycle would return it, in
-the cycle the write takes effect. That is the cycle after its AW and W
-handshakes, or later while an earlier B response waits for ``bready``. A
-write that takes effect even in the last cycle in which ``STOPPED`` reads
-1 is used by every fetch that follows, and a later one answers SLVERR. Each descriptor is checked in a decode pipeline that takes one
-descriptor per cycle, so a descriptor whose queue is empty and whose
-engine is ready is issued to that engine 11 cycles after the R beat that
-carries it, at the earliest.
+falls. A write to ``RING_BASE``, ``RING_LOG2`` or ``HEAD`` takes effect in
+the cycle after its AW and W handshakes, or later while an earlier B
+response waits for ``bready``. It is checked against ``STOPPED`` as a read
+taken in the cycle before would return it. A write that takes effect even
+in the first cycle in which ``STOPPED`` reads 0 is therefore accepted and
+used by every fetch that follows, and a later one answers SLVERR. Each
+descriptor is checked in a decode pipeline that takes one descriptor per
+cycle, so a descriptor whose queue is empty and whose engine is ready is
+issued to that engine 11 cycles after the R beat that carries it, at the
+earliest.
 
 Ring and descriptors
 --------------------
