@@ -267,14 +267,14 @@ store in flight in a table of 32 runs. A run holds a start address, a step
 below 1 MiB and a count, so the rows of one tile, which lie ``out_pitch``
 apart, take one entry, and a run ends where the next row does not continue
 its step. A store waits while 30 runs are in the table. A run enters the
-table three cycles after its first store stops waiting (the cycle after
-that store's AW handshake when ``awready`` is high and no other write is
-ahead of it) and leaves it four cycles after the B handshake of its last
-store, or one cycle after a newer run enters if that is later. With tiles
-of 16 rows that allows about 480 stores in flight, and with fewer rows per
-tile proportionally fewer. The address of a failing store is known five
-cycles after its error response, so a descriptor that retires with a store
-error can retire up to five cycles later than one without.
+table three cycles after its first store stops waiting (two cycles before
+that store's AW handshake at the earliest) and leaves it four cycles after
+the B handshake of its last store, or one cycle after a newer run enters if
+that is later. With tiles of 16 rows that allows about 480 stores in
+flight, and with fewer rows per tile proportionally fewer. The address of
+a failing store is known five cycles after its error response, so a
+descriptor that retires with a store error can retire up to five cycles
+later than one without.
 
 The descriptor retires once the B responses of all its stores have arrived.
 A store that gets SLVERR or DECERR does not stop it. It retires with
