@@ -8,7 +8,7 @@ from .errors import ERR_ALIGN, ERR_FIELD, ERR_FORMAT, ERR_RESERVED, ERR_TRAINING
 from .footprint import Footprint
 
 # Scale given to the zero blocks of taps outside the input, which are never read
-PAD_SCALE = fm.E8M0_BIAS
+PAD_SCALE = 0x00
 
 
 def _depthwise(desc, ctx):
