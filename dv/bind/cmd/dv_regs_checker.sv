@@ -58,7 +58,7 @@ module dv_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR});
 
-  // Return STOPPED as it stood in the cycle before the read is taken
+  // Return STOPPED as it stood in the cycle of the AR handshake
   a_status_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_fire && (rd_addr == REG_STATUS) |=> s_axil_rdata[0] == $past(
