@@ -272,9 +272,10 @@ that store's AW handshake at the earliest) and leaves it four cycles after
 the B handshake of its last store, or one cycle after a newer run enters if
 that is later. With tiles of 16 rows that allows about 480 stores in
 flight, and with fewer rows per tile proportionally fewer. The address of
-a failing store is known five cycles after its error response, so a
-descriptor that retires with a store error can retire up to five cycles
-later than one without.
+a failing store is known six cycles after the B handshake of its error
+response at the AXI port. A descriptor whose last store fails therefore
+retires four cycles later than one without a store error, and one whose
+failing store comes earlier retires at most four cycles later.
 
 The descriptor retires once the B responses of all its stores have arrived.
 A store that gets SLVERR or DECERR does not stop it. It retires with
