@@ -197,6 +197,10 @@ $(foreach part,0 1 2 3 4,$(eval $(call top_module_test,top_store_error_sweep_$(p
   $(eval top_store_error_sweep_$(part)_ENV += NPU_SWEEP_PART=$(part) NPU_SWEEP_PARTS=5))
 $(foreach part,0 1 2 3 4,$(eval top_store_error_sweep_$(part)_TIMEOUT := 2400))
 
+# Retirement of a GEMM whose result store fails, against the error's B
+# handshake and against the same job without the error
+$(eval $(call top_module_test,top_store_fault_timing,store_fault_timing,163,1,test_top_store_error_sweep))
+
 # Aborts swept across VQ takes, writes and retirements, VQ shapes at their
 # edges, and traps, in test_top_vq_races.py. The abort sweep of each build
 # runs in two parts side by side, one for each of its two subjects.

@@ -1,4 +1,4 @@
-"""Result store errors swept across the array queue"""
+"""Result store errors swept across the array queue, and the retirement they delay"""
 
 import time
 from dataclasses import dataclass, field
@@ -17,7 +17,7 @@ from tb.clocking import next_active
 from tb.env import Env, TestFailure, dma_load
 from tb.operands import make_operand
 from tb.sem_monitor import find_instance
-from tb.timing import JobAreas, clear_error_report, known, raise_failures, sweep_part
+from tb.timing import JobAreas, clear_error_report, find_all, known, raise_failures, retired, sweep_part
 
 RING_BASE = 0x0100_0000
 RING_ENTRIES = 1024
@@ -65,6 +65,11 @@ SPAN = 9
 NEEDED = 8
 QUEUE_OFFSETS = range(-1, 15)
 QUEUE_NEEDED = range(1, 13)
+
+# Cycles from the B handshake of a store error until its address is known,
+# and the most that the error can delay its descriptor's retirement
+FAULT_KNOWN = 6
+FAULT_DELAY = 4
 
 
 @dataclass
@@ -617,3 +622,137 @@ async def store_error_sweep(dut):
         log.info("%s: %.0f s so far", window.name, time.monotonic() - started)
     log.info("%d jobs in %.0f s, %d failed", hunt.jobs, time.monotonic() - started, len(hunt.failures))
     raise_failures(hunt.failures)
+
+
+class Retirements:
+    """Drain B handshakes at the port and retirements at the command queues."""
+
+    def __init__(self, env):
+        self.env = env
+        self.queues = find_all(env.dut.u_cmd, "u_dv_cmd_queue_checker")
+        if len(self.queues) != 3:
+            raise TestFailure(f"found {len(self.queues)} command queue checkers, expected 3")
+        self.begin()
+        cocotb.start_soon(self._watch())
+
+    def begin(self):
+        self.aw = []
+        self.b = []
+        self.done = []
+
+    async def _watch(self):
+        dut = self.env.dut
+        aw_valid, aw_ready, aw_id = dut.m_axi_awvalid, dut.m_axi_awready, dut.m_axi_awid
+        b_valid, b_ready, b_id, b_resp = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid, dut.m_axi_bresp
+        await FallingEdge(dut.clk)
+        while True:
+            cycle = self.env.cycle()
+            if known(aw_valid) and known(aw_ready) and known(aw_id) == DRAIN_ID:
+                self.aw.append(cycle)
+            if known(b_valid) and known(b_ready) and known(b_id) == DRAIN_ID:
+                self.b.append((cycle, known(b_resp)))
+            for queue in self.queues:
+                done = retired(queue)
+                if done is not None:
+                    self.done.append((cycle,) + done)
+            await FallingEdge(dut.clk)
+
+
+@dataclass
+class FaultCase:
+    """A job of GEMMs to memory whose first GEMM gets an error back rows before its last row."""
+
+    label: str
+    rows: tuple
+    back: int
+    latency: int
+    resp: int
+    in_flight: bool = False
+
+
+async def time_store_job(env, model, ring, sweep, watch, case, error):
+    """Run one job of the case with or without its error: (retire cycle, error B cycle, last B cycle, retirement, fault, stores in flight)."""
+    env.mem.latencies.clear()
+    base = sweep.area()
+    stores = [sweep.gemm(base + 0x800 * number, rows, first_row=number) for number, rows in enumerate(case.rows)]
+    rows = stores[0].rows
+    fault = rows[-1 - case.back][0]
+    env.mem.add_latency(fault, fault + 1, write=case.latency)
+    if error:
+        env.add_error(model, fault, fault + 64, case.resp, on_read=False)
+    job_id, _ = sweep.add_job(stores, [])
+    watch.begin()
+    results = await env.run_more(ring, model, max_cycles=30_000)
+    ring.retire(ring.tail - ring.head)
+    want = STATUS_ABORTED if error else STATUS_OK
+    if [result.status for result in results] != [want]:
+        raise TestFailure(f"{case.label}: model outcome {[result.outcomes() for result in results]}, expected status {want}")
+
+    # Answers come in store order on the drain's one ID, so the first GEMM's come first
+    if len(watch.b) < len(rows) or not watch.done:
+        raise TestFailure(f"{case.label}: job {job_id} gave {len(watch.b)} drain B handshakes and {len(watch.done)} retirements")
+    failing_b = watch.b[len(rows) - 1 - case.back]
+    last_b = watch.b[len(rows) - 1][0]
+    in_flight = sum(1 for cycle in watch.aw if cycle <= failing_b[0]) - sum(1 for cycle, _ in watch.b if cycle <= failing_b[0])
+    if error and failing_b[1] != case.resp:
+        raise TestFailure(f"{case.label}: B response {failing_b[1]} on the failing row, expected {case.resp}")
+    return watch.done[0][0], failing_b[0], last_b, watch.done[0][1:], fault, in_flight
+
+
+@cocotb.test()
+async def store_fault_timing(dut):
+    """Retirement of a GEMM whose result store fails, against the error's B handshake and against the same job without the error."""
+    env = Env(dut, config=MemoryConfig(read_latency=8, write_latency=WRITE_LATENCY))
+    await env.start()
+    if env.training != 1:
+        raise TestFailure("this test needs the training build")
+    log = dut._log
+    model = env.new_model()
+    ring = enc.Ring(RING_BASE, RING_ENTRIES)
+    sweep = Sweep(env, model, ring, np.random.default_rng(env.seed))
+    sweep.setup_job()
+    await env.run(ring, model)
+    ring.retire(ring.tail - ring.head)
+    watch = Retirements(env)
+    log.info("operands loaded")
+
+    # Fail the last row alone, late, and with the next GEMM's stores in flight, then earlier rows
+    cases = [
+        FaultCase("last row", (8,), 0, WRITE_LATENCY, RESP_SLVERR),
+        FaultCase("last row answered 100 cycles late", (8,), 0, WRITE_LATENCY + 100, RESP_DECERR),
+        FaultCase("last row answered 20 cycles late, next GEMM storing", (8, 16), 0, WRITE_LATENCY + 20, RESP_DECERR, in_flight=True),
+        FaultCase("last row answered 60 cycles late, next GEMM storing", (8, 16), 0, WRITE_LATENCY + 60, RESP_SLVERR, in_flight=True),
+        FaultCase("second to last row", (8,), 1, WRITE_LATENCY, RESP_SLVERR),
+        FaultCase("third to last row answered 20 cycles late, next GEMM storing", (8, 16), 2, WRITE_LATENCY + 20, RESP_DECERR, in_flight=True),
+    ]
+    failures = []
+    for case in cases:
+        bad_at, error_b, bad_last, done, fault, in_flight = await time_store_job(env, model, ring, sweep, watch, case, error=True)
+        code = ERR_OUT_WR_SLVERR if case.resp == RESP_SLVERR else ERR_OUT_WR_DECERR
+        problems = await clear_error_report(env, model, code)
+        good_at, _, good_last, _, _, _ = await time_store_job(env, model, ring, sweep, watch, case, error=False)
+        known_after = bad_at - error_b
+        delay = (bad_at - bad_last) - (good_at - good_last)
+
+        # Check the retirement's error, then its distance from the error and from the job without it
+        _, done_code, done_error, done_fault = done
+        if (done_error, done_code, done_fault) != (1, code, fault):
+            problems.append(f"retired with error {done_error}, code 0x{done_code:02x}, fault 0x{done_fault:x}, expected 0x{code:02x} at 0x{fault:x}")
+        if case.in_flight and in_flight <= case.back:
+            problems.append("no store of the next GEMM in flight at the error")
+        if case.back == 0:
+            if known_after != FAULT_KNOWN:
+                problems.append(f"retired {known_after} cycles after the error's B handshake, expected {FAULT_KNOWN}")
+            if delay != FAULT_DELAY:
+                problems.append(f"retired {delay} cycles later than without the error, expected {FAULT_DELAY}")
+        elif known_after < FAULT_KNOWN or not 0 <= delay <= FAULT_DELAY:
+            problems.append(f"retired {known_after} cycles after the error's B handshake and {delay} later than without it, "
+                            f"expected at least {FAULT_KNOWN} and 0 to {FAULT_DELAY}")
+        line = (f"{case.label}: retired {known_after} cycles after the error's B handshake, {delay} later than without the error, "
+                f"stores in flight at the error {in_flight}")
+        if problems:
+            failures.append(f"{case.label}: " + "; ".join(problems))
+            log.error("%s: FAILED: %s", line, "; ".join(problems))
+        else:
+            log.info("%s", line)
+    raise_failures(failures)
