@@ -180,10 +180,10 @@ $(addprefix test-run-,$(TESTS)): test-run-%:
 # of them started last. The list holds every test that took 40 s of CPU time
 # or more, longest first, and a pattern takes every part of a split test.
 TESTS_FIRST := array_transpose_rate top_perf_tiled top_dma_under_gemm array_out_mem_rate_% \
-  top_store_error_sweep% top_dma_error_take top_vq_largest top_training_focus_% top_vq_abort_% top_rowscale_abort top_perf \
-  top_error_store_races top_random_shipped model array_tile_sweep_% softmax_rate_% top_transpose top_dwconv \
-  array_rate softmax_rows_long array_small top_shipped_bf16 vq_softmax_throughput top_bf16_conv \
-  top_transpose_rate top_conv_out_mem
+  top_store_error_sweep% top_dma_error_take top_vq_largest top_training_focus_% top_vq_abort_% top_rowscale_abort \
+  softmax_rowscale_place top_perf top_error_store_races top_random_shipped model array_tile_sweep_% softmax_rate_% \
+  top_transpose top_dwconv array_rate softmax_rows_long array_small top_shipped_bf16 vq_softmax_throughput \
+  top_bf16_conv top_transpose_rate top_conv_out_mem
 TESTS_ORDERED = $(foreach t,$(TESTS_FIRST),$(filter $t,$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test: $(addprefix test-run-,$(TESTS_ORDERED))

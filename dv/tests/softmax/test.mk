@@ -74,3 +74,18 @@ softmax_model_KIND := pytest
 softmax_model_FILES := dv/tests/softmax/test_softmax_model.py
 softmax_model_DIR := dv/tests/softmax
 softmax_model_ENV := PYTEST_ADDOPTS='-k "not subnormal_band"'
+
+# Row-scale cost against the placement of the statistics. The stated VEC
+# writes up to 0x80100, so these tests take the shipped 1 MiB scratchpad with
+# the 4x2 array. The registered test measures three placements.
+ROWSCALE_SIZE := ROWS=4 COLS=2 BANKS=32 BANK_WORDS=1024
+ROWSCALE_SIZE_ENV := NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=32 NPU_BANK_WORDS=1024
+ROWSCALE_COMMA := ,
+
+# Register one test: $1 test name, $2 placements, $3 time limit, $4 more environment
+define rowscale_test
+$(call softmax_test,$1,place,416,0,test_rowscale_place,$(ROWSCALE_SIZE),$(ROWSCALE_SIZE_ENV) ROWSCALE_PLACES=$2 ROWSCALE_TABLE=$(abspath $(BUILD))/test/$1/costs.csv $4)
+$1_TIMEOUT := $3
+endef
+$(eval $(call rowscale_test,softmax_rowscale_place,0x0$(ROWSCALE_COMMA)0x20$(ROWSCALE_COMMA)0x40,900))
+
