@@ -70,6 +70,7 @@ help:
 	@echo "  gate-test        job sets on the synthesized reduced top under three memory timings (gate-test-<run>)"
 	@echo "  gate-reset       synthesized reduced top from unknown state: control outputs known after reset"
 	@echo "  perf-sv          the same as test-top_perf (perf-sv-tiled: test-top_perf_tiled)"
+	@echo "  rowscale-sweep   row-scale cost of the stated VEC at every placement of its statistics, in 32 parts"
 	@echo "  clean            remove $(BUILD)/"
 	@echo "Shipped builds: $(if $(TOP_SOURCE),$(BUILDS) of $(TOP),none yet ($(TOP) not found))"
 

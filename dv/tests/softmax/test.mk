@@ -77,9 +77,11 @@ softmax_model_ENV := PYTEST_ADDOPTS='-k "not subnormal_band"'
 
 # Row-scale cost against the placement of the statistics. The stated VEC
 # writes up to 0x80100, so these tests take the shipped 1 MiB scratchpad with
-# the 4x2 array. The registered test measures three placements.
+# the 4x2 array. The registered test measures three placements, and make
+# rowscale-sweep measures all 1,024 of a 32 KiB span in 32 parts.
 ROWSCALE_SIZE := ROWS=4 COLS=2 BANKS=32 BANK_WORDS=1024
 ROWSCALE_SIZE_ENV := NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=32 NPU_BANK_WORDS=1024
+ROWSCALE_PARTS := $(shell seq 0 31)
 ROWSCALE_COMMA := ,
 
 # Register one test: $1 test name, $2 placements, $3 time limit, $4 more environment
@@ -89,3 +91,13 @@ $1_TIMEOUT := $3
 endef
 $(eval $(call rowscale_test,softmax_rowscale_place,0x0$(ROWSCALE_COMMA)0x20$(ROWSCALE_COMMA)0x40,900))
 
+# Register the parts only for the sweep or a run of one part, so that make
+# test leaves them out. Each part measures 32 placements and leaves the
+# ranges to the sweep, which judges all of them.
+ifneq ($(filter rowscale-sweep test-rowscale_part_%,$(MAKECMDGOALS)),)
+$(foreach part,$(ROWSCALE_PARTS),$(eval $(call rowscale_test,rowscale_part_$(part),$(shell expr $(part) \* 32):32,4800,ROWSCALE_SWEEP=1)))
+endif
+
+.PHONY: rowscale-sweep
+rowscale-sweep: $(addprefix test-run-,$(addprefix rowscale_part_,$(ROWSCALE_PARTS)))
+	@$(PYTHON) dv/tests/softmax/rowscale_sweep.py --parts $(ROWSCALE_PARTS) --out $(BUILD)/test

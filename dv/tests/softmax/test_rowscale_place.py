@@ -119,6 +119,9 @@ async def place(dut):
     table = os.environ.get("ROWSCALE_TABLE")
     if table:
         Path(table).unlink(missing_ok=True)
+    sweep = os.environ.get("ROWSCALE_SWEEP") == "1"
+    if sweep and not table:
+        raise TestFailure("a part of the sweep needs ROWSCALE_TABLE, where the sweep reads its cycles")
     env = Env(dut, config=MemoryConfig())
     await env.start()
     if env.spm_bytes < 1024 * 1024:
@@ -161,7 +164,12 @@ async def place(dut):
         Path(table).write_text("\n".join(rows) + "\n")
         env.log.info("wrote %s", table)
 
-    # Judge each cost against its range
+    # Judge each cost against its range. A part of the sweep leaves that to
+    # rowscale_sweep.py, which judges every placement at once and fails on a
+    # range that is not stated.
+    if sweep:
+        env.log.info("part of the sweep: the costs are judged by rowscale_sweep.py")
+        return
     for place in places:
         for kind, limits in (("plain recip", COST_PLAIN), ("residual alpha", COST_RESIDUAL), ("residual recip", COST_RESIDUAL)):
             failure = judge(costs[place][kind], limits, f"{kind} with the statistics at 0x{place:05x}")
