@@ -31,8 +31,8 @@ STATS_BYTES = 4 * 4 * ROWS
 
 # Row-scale cost in cycles over every placement of the statistics, least and
 # most, with a residual add and without one, as the Rate section gives them
-COST_RESIDUAL = (None, None)
-COST_PLAIN = (None, None)
+COST_RESIDUAL = (68, 151)
+COST_PLAIN = (-61, 32)
 
 SEM_DONE = 3
 RESIDUAL_OPS = enc.VEC_RESIDUAL | enc.VEC_RELU
