@@ -388,22 +388,37 @@ both rates hold, and the row scale costs no more than the cycles above,
 while the scratchpad grants the engine's ports every cycle and returns read
 data within about 12 cycles.
 
-In the scratchpad the engine's own source, residual, destination and factor
-words meet in banks, and the cycles that a VEC loses to that depend on where
-its tensors lie. The row scale changes these losses, because its factor
-reads, the cycles they take from the row stream and the four stages of its
-multiply move the words against each other in time. Its cost therefore
-depends on the placement of every tensor of the VEC, the statistics
-included, and no bound is given that holds for every placement. At the top
-level, with the shipped scratchpad and no other engine running, a VEC of 256
-x 64 with ReLU and a residual add (source 0x10000, residual 0x20080,
-destination 0x70100, every pitch 256 bytes) takes 1,100 cycles from its
-issue to its retirement. With the alpha or recip row scale it takes 90 to
-137 cycles more (2.8 to 4.3 per 32 rows of each stripe) with the statistics
-at every multiple of 32 bytes from 0x40000 to 0x407E0 and at 0x40800,
-0x40900, 0x40C00, 0x41000, 0x41080, 0x41100, 0x41E60 and 0x50040. Without
-the residual add the same VEC takes 1,141 cycles, and the row scale changes
-that by -61 to +29 cycles at the same placements.
+In the scratchpad a VEC's reads meet its own destination writes. When
+nothing waits, the writes follow the reads by about 34 rows (38 with the row
+scale), and where a row's source or residual word and a word being written
+share a bank, one of them waits a cycle. A read that waits costs the row
+stream a cycle. That lost cycle, like the row scale's cycle of factor reads,
+brings the reads one row nearer the writes until the gap reaches the write
+ports about 40 cycles later, and a write that waits holds the writes one row
+further back until the write FIFO drains. Whether reads and writes meet at
+the distances that follow depends on where the source, residual and
+destination lie, and much less on where the statistics lie. The row scale's
+cost in the banks is therefore set mainly by the placement of the source,
+residual and destination. It can exceed the cycles above, and it can be
+smaller, or negative, where the VEC without the row scale already loses
+cycles in the banks.
+
+The bank map repeats every 32 KiB, so the 1,024 placements of the
+statistics at 32-byte steps in one 32 KiB span are every placement that the
+banks tell apart. The table gives, for one VEC, what the row scale costs at
+every placement of the statistics: the cycles from issue to retirement with
+the row scale less those without it. The VEC is 256 x 64 with ReLU (source
+0x10000, residual 0x20080, destination 0x70100, every pitch 256 bytes), at
+the top level with the shipped scratchpad, started on an idle engine with
+no other engine running.
+
+=================== ================== ====================================
+VEC                 Without row scale  Row-scale cost
+=================== ================== ====================================
+With residual add   1,100 cycles       68 to 151 cycles (alpha or recip),
+                                       2.1 to 4.7 per 32 rows of a stripe
+Without residual    1,141 cycles       -61 to +32 cycles (recip)
+=================== ================== ====================================
 
 A QUANT with ``axis`` 1 reads the source in tiles of 32 rows by 8 columns
 (one word per row), two rows per cycle on two read ports, into one of two
