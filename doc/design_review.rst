@@ -718,8 +718,8 @@ rows after them are faults found while the feature was built.
 Faults found after release 1.2
 ------------------------------
 
-These faults were found in the release 1.2 tree by tests and reviews of its
-claims. Joined reads change the scratchpad's arbitration, so their rule was
+These faults were found in the release 1.2 tree and in the changes after
+it, by tests and reviews of its claims. Joined reads change the scratchpad's arbitration, so their rule was
 fixed before the RTL and the array testbench's bank model was written from it
 apart from the RTL.
 
@@ -829,4 +829,55 @@ apart from the RTL.
      - The report fails on any bin or cover property that is not hit and
        not excluded, and on an exclusion that matches no point.
      - ``make coverage``
+     - Runs
+   * - 55
+     - The Registers passage said that a write to ``RING_BASE``,
+       ``RING_LOG2`` or ``HEAD`` is checked against ``STOPPED`` as a read in
+       the cycle the write takes effect would return it. The design checks
+       it against the cycle before, so a write that takes effect in the
+       first cycle in which ``STOPPED`` reads 0 is accepted, where the text
+       said it answers SLVERR.
+     - Low
+     - The passage gives the cycle before. The STATUS read assertion's
+       comment names the AR handshake cycle, as its property does.
+     - ``a_rws_status``, ``top_doorbell_enable_race``
+     - Runs
+   * - 56
+     - The run-table passage of the result stores put the moment a store
+       stops waiting after its AW handshake. It comes two cycles before that
+       handshake at the earliest.
+     - Low
+     - The passage says so. Read from the writer's RTL, not measured.
+     - None
+     - Text only
+   * - 57
+     - The address of a failing result store was stated as known five
+       cycles after its error response, and a descriptor with a store error
+       as retiring up to five cycles late. It is known six cycles after the
+       B handshake at the AXI port, and the descriptor retires four cycles
+       late when its last store fails and at most four otherwise.
+     - Low
+     - The passage gives the measured figures.
+     - ``top_store_fault_timing``
+     - Runs
+   * - 58
+     - The reference model gave the zero blocks of taps outside the input
+       the scale 0x7F, where the specification and the RTL use 0x00. No
+       result differs, because the elements are zero.
+     - Low
+     - The model uses 0x00.
+     - ``model`` and every CONV test against the model
+     - Runs
+   * - 59
+     - The Rate passage of the vector unit gave the row-scale cost over 72
+       placements of the statistics as its only figure and named the factor
+       reads as the cause. Over all 1,024 placements that the banks tell
+       apart the cost is 68 to 151 cycles with a residual add, outside the
+       stated 90 to 137, and the cycles are lost where the engine's reads
+       meet its own destination writes.
+     - Medium
+     - The passage states how reads and writes meet and the cost at every
+       placement of the statistics for its VEC.
+     - ``softmax_rowscale_place`` (four placements), ``make rowscale-sweep``
+       (all 1,024, outside CI)
      - Runs
