@@ -1,6 +1,5 @@
 """Cost of the VEC row scale against the placement of the statistics"""
 
-import dataclasses
 import os
 from pathlib import Path
 
@@ -9,10 +8,10 @@ import numpy as np
 
 from model import encode as enc
 from tb.axi_memory import MemoryConfig
-from tb.env import Env, TestFailure, dma_load, wait
+from tb.env import Env, TestFailure, dma_load
 
 from smx_jobs import SEM_LOADS, SEM_VQ, Host, Scenario
-from test_softmax_rate import VqTimes
+from test_softmax_rate import VqTimes, vq_chain
 
 # The VEC of the Rate section of the Vector unit and quantizer specification
 ROWS = 256
@@ -34,7 +33,6 @@ STATS_BYTES = 4 * 4 * ROWS
 COST_RESIDUAL = (68, 151)
 COST_PLAIN = (-61, 32)
 
-SEM_DONE = 3
 RESIDUAL_OPS = enc.VEC_RESIDUAL | enc.VEC_RELU
 BASELINES = ("plain", "residual")
 SCALED = (("plain recip", "plain"), ("residual alpha", "residual"), ("residual recip", "residual"))
@@ -90,13 +88,7 @@ def build(host, rng, places):
         work += [(("plain recip", place), vec(enc.VEC_RELU, 2, place)), (("residual alpha", place), vec(RESIDUAL_OPS, 1, place)),
                  (("residual recip", place), vec(RESIDUAL_OPS, 2, place))]
     work += baselines("last")
-    work[-1] = (work[-1][0], dataclasses.replace(work[-1][1], signal_sem=SEM_DONE))
-    body = list(b.loads) + [wait(enc.QUEUE_VQ, SEM_LOADS, len(b.loads))]
-    for number, (_, desc) in enumerate(work):
-        if number:
-            body.append(wait(enc.QUEUE_VQ, SEM_VQ, 1))
-        body.append(desc)
-    body.append(wait(enc.QUEUE_DMA, SEM_DONE, 1))
+    body = vq_chain(b.loads, [desc for _, desc in work])
     b.store(DESTINATION, PITCH * ROWS)
     scenario.add("row-scale placements", body + b.stores)
     return scenario, [label for label, _ in work]

@@ -65,6 +65,22 @@ class VqTimes:
             task.cancel()
 
 
+def vq_chain(loads, descs):
+    """The loads, then each VQ descriptor behind a WAIT for the one before, and a WAIT of the DMA queue for the last.
+
+    Only the VQ queue waits on SEM_VQ, and the stores that follow wait on
+    the last descriptor's own semaphore.
+    """
+    descs = descs[:-1] + [dataclasses.replace(descs[-1], signal_sem=SEM_DONE)]
+    body = list(loads) + [wait(enc.QUEUE_VQ, SEM_LOADS, len(loads))]
+    for number, desc in enumerate(descs):
+        if number:
+            body.append(wait(enc.QUEUE_VQ, SEM_VQ, 1))
+        body.append(desc)
+    body.append(wait(enc.QUEUE_DMA, SEM_DONE, 1))
+    return body
+
+
 def rate_job(host, rng, part):
     """Scores loaded once, then SOFTMAX (and for the short part VEC) descriptors one at a time, each behind a WAIT for the one before.
 
@@ -121,14 +137,7 @@ def rate_job(host, rng, part):
                  ("VEC ReLU with rowscale recip", vec(enc.VEC_RELU, 2)), ("VEC residual", vec(enc.VEC_RESIDUAL, 0)),
                  ("VEC residual with rowscale alpha", vec(enc.VEC_RESIDUAL, 1))]
 
-    # Let only the VQ queue wait on SEM_VQ, and the stores on the last descriptor's own semaphore
-    work[-1] = (work[-1][0], dataclasses.replace(work[-1][1], signal_sem=SEM_DONE))
-    body = list(b.loads) + [wait(enc.QUEUE_VQ, SEM_LOADS, len(b.loads))]
-    for number, (_, desc) in enumerate(work):
-        if number:
-            body.append(wait(enc.QUEUE_VQ, SEM_VQ, 1))
-        body.append(desc)
-    body.append(wait(enc.QUEUE_DMA, SEM_DONE, 1))
+    body = vq_chain(b.loads, [desc for _, desc in work])
     if part == "vec":
         b.store(out, out_pitch * ROWS)
     else:
