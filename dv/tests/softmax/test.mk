@@ -76,27 +76,31 @@ softmax_model_DIR := dv/tests/softmax
 softmax_model_ENV := PYTEST_ADDOPTS='-k "not subnormal_band"'
 
 # Row-scale cost against the placement of the statistics. The stated VEC
-# writes up to 0x80100, so these tests take the shipped 1 MiB scratchpad with
-# the 4x2 array. The registered test measures the four placements where the
-# sweep found the least and most cost with and without a residual add, and make
-# rowscale-sweep measures all 1,024 of a 32 KiB span in 32 parts.
+# writes up to 0x80100, so it needs the shipped 1 MiB scratchpad. The
+# registered test runs the shipped build, which coverage leaves out with the
+# other full-size tests, at the four placements where the sweep found the
+# least and most cost with and without a residual add. make rowscale-sweep measures all 1,024
+# placements of a 32 KiB span in 32 parts on the 4x2 array with the shipped
+# scratchpad, which runs faster and gives the same cycles, because the array
+# is idle.
 ROWSCALE_SIZE := ROWS=4 COLS=2 BANKS=32 BANK_WORDS=1024
 ROWSCALE_SIZE_ENV := NPU_ROWS=4 NPU_COLS=2 NPU_BANKS=32 NPU_BANK_WORDS=1024
 ROWSCALE_PARTS := $(shell seq 0 31)
 ROWSCALE_COMMA := ,
 
-# Register one test: $1 test name, $2 placements, $3 time limit, $4 more environment
+# Register one test: $1 test name, $2 placements, $3 time limit, $4 more environment,
+# $5 sizes, $6 sizes for the testbench
 define rowscale_test
-$(call softmax_test,$1,place,416,0,test_rowscale_place,$(ROWSCALE_SIZE),$(ROWSCALE_SIZE_ENV) ROWSCALE_PLACES=$2 ROWSCALE_TABLE=$(abspath $(BUILD))/test/$1/costs.csv $4)
+$(call softmax_test,$1,place,416,0,test_rowscale_place,$5,$6 ROWSCALE_PLACES=$2 ROWSCALE_TABLE=$(abspath $(BUILD))/test/$1/costs.csv $4)
 $1_TIMEOUT := $3
 endef
-$(eval $(call rowscale_test,softmax_rowscale_place,0x240$(ROWSCALE_COMMA)0x3dc0$(ROWSCALE_COMMA)0x4420$(ROWSCALE_COMMA)0x6a40,900))
+$(eval $(call rowscale_test,softmax_rowscale_place,0x240$(ROWSCALE_COMMA)0x3dc0$(ROWSCALE_COMMA)0x4420$(ROWSCALE_COMMA)0x6a40,900,,,))
 
 # Register the parts only for the sweep or a run of one part, so that make
 # test leaves them out. Each part measures 32 placements and leaves the
 # ranges to the sweep, which judges all of them.
 ifneq ($(filter rowscale-sweep test-rowscale_part_%,$(MAKECMDGOALS)),)
-$(foreach part,$(ROWSCALE_PARTS),$(eval $(call rowscale_test,rowscale_part_$(part),$(shell expr $(part) \* 32):32,4800,ROWSCALE_SWEEP=1)))
+$(foreach part,$(ROWSCALE_PARTS),$(eval $(call rowscale_test,rowscale_part_$(part),$(shell expr $(part) \* 32):32,4800,ROWSCALE_SWEEP=1,$(ROWSCALE_SIZE),$(ROWSCALE_SIZE_ENV))))
 endif
 
 .PHONY: rowscale-sweep
