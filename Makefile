@@ -108,9 +108,13 @@ $(addprefix lint-,$(UNITS)): lint-%:
 	  $(call lint_top,$*,$$top,$($*_PARAMS),$(call unit_lists,$*)); \
 	done; exit $$status
 
+# Lint the shipped builds one at a time. Verilator takes about 8 GB for each,
+# and two side by side beside the coverage builds have run a 23 GB machine
+# out of memory.
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint; status=0; \
 	$(if $(TOP_SOURCE),,echo "lint $*: $(TOP) not found under rtl/"; exit 1;) \
+	exec 9> $(BUILD)/lint/builds.lock; flock 9; \
 	$(call lint_top,$*,$(TOP),$($*_PARAMS),$(TOP_LISTS)); \
 	exit $$status
 
