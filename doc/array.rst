@@ -70,6 +70,16 @@ reads until its FIFO is full. A B lane reads its words and scales through
 its one port, with a FIFO of 12 words, and for a sparse descriptor also its
 index words, with a FIFO of 4.
 
+A lane keeps the address of the last scale word it took and a copy of that
+word. When the next scale word it needs has the same address, the lane
+takes the copy and makes no read. Consecutive taps of a convolution lane
+mostly need the same word, because the scales of neighbouring pixels and of
+a weight row's taps are stored next to each other. The first scale word of
+a descriptor is always read, so a scale byte that another queue rewrites
+between two descriptors is seen by the later one. Within a descriptor the
+kept copy is used, so a GEMM, CONV or DWCONV whose results range overlaps
+one of its own scale ranges gives undefined results.
+
 Sparse operands
 ~~~~~~~~~~~~~~~
 
@@ -547,12 +557,16 @@ Each lane reads the scales of its later tiles only in cycles in which the
 port that carries its scales has no data read to make, so that the first
 data words of a job are not queued behind them.
 
-A PE shows one finished tile at a time, so a tile's last block starts only
-after every row of the tile before it has been read by the drain. The drain
-reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
-last row is final. With ``acc=load`` the reload port writes the partial sums
-of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time.
+Each PE accumulates a tile in one of its two buffers and shows one finished
+tile to the drain at a time. A tile that finishes while the PE still shows an
+unread tile waits in the other buffer, and the PE shows it one cycle after
+the drain has read the older tile's row. A tile's first block therefore
+starts only after the drain has read every row of the tile two before it,
+which frees that tile's buffer, while its last block does not wait for the
+drain. The drain reads one row of 8 results per cycle, so a tile drains in
+16 cycles once its last row is final. With ``acc=load`` the reload port
+writes the partial sums of the tile after next into each row as soon as the
+drain has read that row, so the reload does not add to the drain time.
 
 The reload and the drain each have two scratchpad ports in the engine
 class. Each sends a tile's rows in row order, one row per cycle, to its
@@ -567,9 +581,9 @@ reads the same bytes waits for the earlier one to retire (see
 `Retirement and footprints`_), so the order between the two ports does
 not change a result.
 
-A tile therefore keeps the
-array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
-That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
+A tile therefore keeps the array at full rate when it has at least 28
+K-steps, in both ``acc`` modes, and with ``acc=zero`` from 26. At 28 K-steps
+that is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
 
 The engine's testbench measured these figures against a scratchpad model
@@ -595,9 +609,11 @@ cycles
 
 Busy cycles are the K-steps that enter the array between its first and
 last K-step, divided by the cycles between them. A sweep of E4M3 GEMMs of
-eight tiles measured 90% busy at 24 K-steps per tile, 97% at 26 and 100%
-from 28, with ``acc=zero`` and with ``acc=load``, and 16 cycles for every
-tile's drain.
+eight tiles measured 98.5% busy at 24 K-steps per tile and 100% from 26
+with ``acc=zero``, 95.5% at 24, 98.6% at 26 and 100% from 28 with
+``acc=load``, and 16 cycles for every tile's drain. With ``acc=load`` the
+reload of the tile after next waits for the drain of each row, which holds
+back the shorter tiles.
 
 A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
 covers one block per cycle and a sparse MXINT8 GEMM one block every four.
