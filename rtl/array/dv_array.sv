@@ -76,6 +76,7 @@ module dv_array
   localparam int unsigned B_DATA_DEPTH = 12;
 
   logic                                                     flush;
+  logic           [        ROWS-1:0]                        drain_grid_read;
 
   logic                                                     walk_a_tile_valid;
   logic                                                     walk_b_tile_valid;
@@ -470,6 +471,7 @@ module dv_array
       .skew_grid_a_ext   (skew_a_ext),
       .issue_grid_b_index(issue_b_index),
       .reload_grid_valid (reload_grid_valid),
+      .drain_grid_read   (drain_grid_read),
       .reload_grid_data  (reload_grid_data),
       .grid_drain_done   (grid_drain_done),
       .grid_drain_phase0 (grid_drain_phase0),
@@ -519,6 +521,7 @@ module dv_array
       .drain_reload_tile_ready(drain_reload_tile_ready),
       .reload_drain_tile      (reload_drain_tile),
       .array_drain_done       (grid_drain_done),
+      .drain_grid_read        (drain_grid_read),
       .array_drain_phase0     (grid_drain_phase0),
       .array_drain_phase1     (grid_drain_phase1),
       .drain_tile_drained     (drain_tile_drained),

@@ -18,6 +18,7 @@ module dv_array_drain
     output logic                                           drain_reload_tile_ready,
     input  dv_out_tile_t                                   reload_drain_tile,
     input  logic         [       ROWS-1:0]                 array_drain_done,
+    output logic         [       ROWS-1:0]                 drain_grid_read,
     input  logic         [       ROWS-1:0][COLS-1:0][31:0] array_drain_phase0,
     input  logic         [       ROWS-1:0][COLS-1:0][31:0] array_drain_phase1,
     output logic                                           drain_tile_drained,
@@ -68,6 +69,11 @@ module dv_array_drain
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                sum_row_valid;
   dv_out_row_t                         sum_row;
+
+  // Check that a row is read again only after its registered strobe
+  if (ROWS < 2) begin : g_bad_rows
+    $error("dv_array_drain: ROWS must be at least 2");
+  end
 
   // Tiles in drain order
   dv_fifo #(
@@ -124,6 +130,19 @@ module dv_array_drain
     if (row_read) begin
       row_addr_q     <= row_addr + tile_head.out_pitch;
       row_mem_addr_q <= row_mem_addr + AXI_ADDR_W'(tile_head.out_pitch);
+    end
+  end
+
+  // Tell each PE row that its shown tile was read. The strobe is registered,
+  // so the row switches to a waiting tile one cycle after the read, and the
+  // next read of that row comes ROWS cycles after the first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_grid_read <= '0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        drain_grid_read[r] <= row_read && (row_q == ROW_W'(r));
+      end
     end
   end
 

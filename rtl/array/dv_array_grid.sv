@@ -15,6 +15,7 @@ module dv_array_grid
     input  dv_a_ext_t     [ROWS-1:0]                 skew_grid_a_ext,
     input  logic          [COLS-1:0][    31:0]       issue_grid_b_index,
     input  logic          [ROWS-1:0]                 reload_grid_valid,
+    input  logic          [ROWS-1:0]                 drain_grid_read,
     input  logic          [COLS-1:0][    31:0]       reload_grid_data,
     output logic          [ROWS-1:0]                 grid_drain_done,
     output logic          [ROWS-1:0][COLS-1:0][31:0] grid_drain_phase0,
@@ -55,6 +56,7 @@ module dv_array_grid
           .pe_array_phase0      (grid_drain_phase0[r][c]),
           .pe_array_phase1      (grid_drain_phase1[r][c]),
           .array_pe_reload_valid(reload_grid_valid[r]),
+          .array_pe_drain_read  (drain_grid_read[r]),
           .array_pe_reload_data (reload_grid_data[c])
       );
     end

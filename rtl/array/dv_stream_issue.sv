@@ -64,7 +64,6 @@ module dv_stream_issue
 
   logic                                       last_step;
   logic                                       lanes_ready;
-  logic                                       drain_clear;
   logic                                       new_tile;
   logic                                       start_block;
   logic                                       close_block;
@@ -119,8 +118,11 @@ module dv_stream_issue
   // its fan-out is too slow for the start path into the transpose stages.
   assign last_step = busy_q && (step_q == cur_tile_q.steps - 1'b1);
   assign lanes_ready = (&a_issue_block_valid) && (&b_issue_block_valid);
+
+  // Start a tile only while a PE buffer is free. The drain frees the buffer
+  // of the tile two back when it reads that tile's last row.
   assign new_tile = !in_tile_q && tile_valid && (grant_count_q != '0) && (held_tiles_q != 2'd2);
-  assign start_block = !flush && slot_free_q && lanes_ready && (in_tile_q || new_tile) && drain_clear && fill_done;
+  assign start_block = !flush && slot_free_q && lanes_ready && (in_tile_q || new_tile) && fill_done;
 
   // Start from an idle array only once every lane reports its read-ahead
   // filled. The lanes of a new job contend for the same banks while they
@@ -138,9 +140,6 @@ module dv_stream_issue
     end
   end
 
-  // Finish a tile only after the tile before it has been drained, because
-  // the PE shows one finished tile at a time
-  assign drain_clear = !next_last_block || (held_tiles_q == (in_tile_q ? 2'd1 : 2'd0));
   assign tile_pop = start_block && !in_tile_q;
 
   // Close an open tile with one zero block on abort

@@ -20,6 +20,7 @@ module dv_pe
     output logic          [31:0] pe_array_phase0,
     output logic          [31:0] pe_array_phase1,
     input  logic                 array_pe_reload_valid,
+    input  logic                 array_pe_drain_read,
     input  logic          [31:0] array_pe_reload_data
 );
 
@@ -265,6 +266,7 @@ module dv_pe
       .array_pe_reload_valid(array_pe_reload_valid),
       .array_pe_reload_data (array_pe_reload_data),
       .pe_acc_reload_buffer (!entry_buffer),
+      .array_pe_drain_read  (array_pe_drain_read),
       .pe_array_done_valid  (pe_array_done_valid),
       .pe_array_phase0      (pe_array_phase0),
       .pe_array_phase1      (pe_array_phase1)

@@ -15,6 +15,7 @@ module dv_pe_acc
     input  logic                        array_pe_reload_valid,
     input  logic        [         31:0] array_pe_reload_data,
     input  logic                        pe_acc_reload_buffer,
+    input  logic                        array_pe_drain_read,
     output logic                        pe_array_done_valid,
     output logic        [         31:0] pe_array_phase0,
     output logic        [         31:0] pe_array_phase1
@@ -27,6 +28,8 @@ module dv_pe_acc
   logic                                          phase_next;
   logic                                          drain_buffer;
   logic                                          tile_done;
+  logic                                          shown_unread_q;
+  logic                                          tile_waiting_q;
 
   logic                                          merge_phase;
   logic                                          phase_after;
@@ -169,14 +172,27 @@ module dv_pe_acc
   // Tile done once its last block is written
   assign tile_done = result_valid && merge_tile_last_a1;
 
+  // Show a finished tile until the drain has read its row. A tile that
+  // finishes before then waits in the other buffer, and the read strobe
+  // switches the display to it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pe_array_done_valid <= 1'b0;
       drain_buffer <= 1'b1;
+      shown_unread_q <= 1'b0;
+      tile_waiting_q <= 1'b0;
     end else begin
       pe_array_done_valid <= tile_done;
-      if (tile_done) begin
-        drain_buffer <= merge_buffer_a1;
+      if (array_pe_drain_read && tile_waiting_q) begin
+        drain_buffer   <= !drain_buffer;
+        tile_waiting_q <= 1'b0;
+      end else if (tile_done && (!shown_unread_q || array_pe_drain_read)) begin
+        drain_buffer   <= merge_buffer_a1;
+        shown_unread_q <= 1'b1;
+      end else if (tile_done) begin
+        tile_waiting_q <= 1'b1;
+      end else if (array_pe_drain_read) begin
+        shown_unread_q <= 1'b0;
       end
     end
   end
