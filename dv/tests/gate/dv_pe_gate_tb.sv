@@ -23,6 +23,7 @@ module dv_pe_gate_tb;
   logic [                     31:0] pe_array_phase1;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             array_pe_reload_valid;
+  logic                             array_pe_drain_read;
   logic [                     31:0] array_pe_reload_data;
   int                               errors;
 
@@ -41,6 +42,7 @@ module dv_pe_gate_tb;
       .pe_array_phase0      (pe_array_phase0),
       .pe_array_phase1      (pe_array_phase1),
       .array_pe_reload_valid(array_pe_reload_valid),
+      .array_pe_drain_read  (array_pe_drain_read),
       .array_pe_reload_data (array_pe_reload_data)
   );
 
@@ -61,11 +63,13 @@ module dv_pe_gate_tb;
     array_pe_b = 'x;
     array_pe_b_index = 'x;
     array_pe_reload_valid = 1'bx;
+    array_pe_drain_read = 1'bx;
     array_pe_reload_data = 'x;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5;
     array_pe_ctl[$bits(dv_step_ctl_t)-1] = 1'b0;
     array_pe_reload_valid = 1'b0;
+    array_pe_drain_read = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin

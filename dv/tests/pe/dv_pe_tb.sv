@@ -27,6 +27,7 @@ module dv_pe_tb
     input  logic [ 31:0] b_index,
     input  logic         reload_valid,
     input  logic [ 31:0] reload_data,
+    input  logic         drain_read,
     output logic [127:0] b_s0_elems,
     output logic [  7:0] b_s0_scale,
     output logic [ 31:0] b_s0_index,
@@ -47,6 +48,7 @@ module dv_pe_tb
   dv_a_ext_t     a_ext;
   dv_lane_step_t b_step;
   dv_lane_step_t b_step_s0;
+  logic          drain_read_q;
 
   always_comb begin
     step.valid = step_valid;
@@ -84,17 +86,27 @@ module dv_pe_tb
       .pe_array_phase0      (phase0),
       .pe_array_phase1      (phase1),
       .array_pe_reload_valid(reload_valid),
+      .array_pe_drain_read  (drain_read_q),
       .array_pe_reload_data (reload_data)
   );
+
+  // Register the read strobe as the array drain does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_read_q <= 1'b0;
+    end else begin
+      drain_read_q <= drain_read;
+    end
+  end
 
   assign b_s0_elems = b_step_s0.elems;
   assign b_s0_scale = b_step_s0.scale;
 
-  // Add the phases of each finished tile, as the drain does
+  // Add the phases of each read tile, as the drain does
   dv_pe_fadd u_drain_fadd (
       .clk             (clk),
       .rst_n           (rst_n),
-      .drain_fadd_valid(done_valid),
+      .drain_fadd_valid(drain_read),
       .drain_fadd_a    (phase0),
       .drain_fadd_b    (phase1),
       .fadd_drain_valid(sum_valid),

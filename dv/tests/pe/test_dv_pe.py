@@ -405,6 +405,7 @@ class PeBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.last_b = None
+        self.late_reads = 0
 
     async def start(self):
         dut = self.dut
@@ -416,6 +417,7 @@ class PeBench:
         dut.step_valid.value = 0
         dut.reload_valid.value = 0
         dut.reload_data.value = 0
+        dut.drain_read.value = 0
         dut.fadd_valid.value = 0
         dut.fadd_a.value = 0
         dut.fadd_b.value = 0
@@ -433,10 +435,15 @@ class PeBench:
                   early_reload=0.3):
         """Stream tiles through the PE and compare every result with the model.
 
-        A tile starts once the tile two before it, which used the same
-        buffer, can no longer be overwritten before its result is read: two
-        cycles after that tile's last step without acc=load, or at its done
-        pulse with acc=load, where the reload is written with the first step.
+        The bench reads each finished tile as the drain does, in order and
+        never in two cycles in a row, so a tile that finishes right after
+        another waits in the PE for the read strobe. A tile starts once the
+        tile two before it, which used the same buffer, can no longer be
+        overwritten before it is read: two cycles after its last step
+        without acc=load, counting any wait for the read, or at its read
+        with acc=load, where the reload is written with the first step.
+        If the tile in between waits for a read, the start is one cycle
+        later, because the PE must not finish a tile while another waits.
         """
         dut = self.dut
         dut.pe_col.value = column
@@ -446,6 +453,10 @@ class PeBench:
         first_step_cycle = {}
         reloaded = set()
         done_cycle = {}
+        read_cycle = {}
+        read_due = {}
+        read_last = False
+        unread = deque()
         dones = deque()
         sums = deque()
         finished = 0
@@ -465,19 +476,34 @@ class PeBench:
             # Collect results of this cycle
             if int(dut.done_valid.value):
                 index = finished
-                phase0 = int(dut.phase0.value)
-                phase1 = int(dut.phase1.value)
                 done_cycle[index] = cycle
                 late = cycle - last_step_cycle.get(index, -100)
                 if late != DONE_LATENCY:
                     errors.append(f"tile {index}: done {late} cycles after its last step")
+                unread.append(index)
+                finished += 1
+
+            # Read the oldest finished tile, never in two cycles in a row
+            dut.drain_read.value = 0
+            if unread and not read_last:
+                index = unread.popleft()
+                phase0 = int(dut.phase0.value)
+                phase1 = int(dut.phase1.value)
+                read_cycle[index] = cycle
+                if cycle > done_cycle[index]:
+                    self.late_reads += 1
+                if cycle != read_due.get(index):
+                    errors.append(f"tile {index}: read in cycle {cycle}, expected {read_due.get(index)}")
                 if (phase0, phase1) != want[index][1:]:
                     errors.append(
                         f"tile {index} {tiles[index].label}: phases {phase0:#010x} {phase1:#010x}, "
                         f"model {want[index][1]:#010x} {want[index][2]:#010x}"
                     )
                 dones.append(index)
-                finished += 1
+                dut.drain_read.value = 1
+                read_last = True
+            else:
+                read_last = False
             if int(dut.sum_valid.value):
                 index = dones.popleft()
                 got = int(dut.sum.value)
@@ -498,7 +524,7 @@ class PeBench:
             dut.reload_valid.value = 0
             if tile_index < len(tiles) and block_index == 0 and tiles[tile_index].init is not None:
                 previous_started = tile_index == 0 or first_step_cycle.get(tile_index - 1, cycle) < cycle
-                earlier_done = tile_index < 2 or (tile_index - 2) in done_cycle
+                earlier_done = tile_index < 2 or (tile_index - 2) in read_cycle
                 if (tile_index not in reloaded and previous_started and earlier_done
                         and self.rng.random() < early_reload):
                     dut.reload_valid.value = 1
@@ -514,9 +540,12 @@ class PeBench:
                 if starting and tile_index >= 2:
                     earlier = tile_index - 2
                     if tile.init is not None or not tight:
-                        ready = earlier in done_cycle
+                        ready = earlier in read_cycle
                     else:
-                        ready = earlier in last_step_cycle and cycle >= last_step_cycle[earlier] + 2
+                        between = tile_index - 1
+                        held = read_due[between] > last_step_cycle[between] + DONE_LATENCY
+                        margin = 3 if held else 2
+                        ready = earlier in read_due and cycle >= read_due[earlier] - DONE_LATENCY + margin
                 if ready and self.rng.random() >= gap_chance:
                     pending.extend(streams[tile_index][block_index])
                     if starting and tile.init is not None and tile_index not in reloaded:
@@ -537,6 +566,7 @@ class PeBench:
                     first_step_cycle[current] = cycle
                 if step["step_valid"] and step["step_tile_last"]:
                     last_step_cycle[current] = cycle
+                    read_due[current] = max(cycle + DONE_LATENCY, read_due.get(current - 1, -100) + 2)
                 if step["step_valid"]:
                     self.last_b = (step["b_elems"], step["b_scale"], step["b_index"])
             self.drive(step if step is not None else bubble(self.rng))
@@ -1009,6 +1039,22 @@ async def test_back_to_back(dut):
         init = random_init(rng) if rng.random() < 0.3 else None
         tiles.append(make_tile(rng, fmt_a, fmt_b, int(rng.integers(1, 3)), init, label=pair_label(fmt_a, fmt_b)))
     await check_tiles(bench, tiles, column=3, gap_chance=0.0)
+
+
+@cocotb.test()
+async def test_hold_until_read(dut):
+    """One-step tiles back to back finish a cycle apart, so each waits in the PE for the read of the one before."""
+    bench = PeBench(dut, 15)
+    await bench.start()
+    rng = np.random.default_rng(15)
+    tiles = []
+    for index in range(120):
+        fmt = dw_formats()[int(rng.integers(0, len(dw_formats())))]
+        init = random_init(rng) if rng.random() < 0.2 else None
+        tiles.append(make_dw_tile(rng, fmt, 1, init, label=f"DW {NAMES[fmt]} one tap"))
+    await check_tiles(bench, tiles, column=2, gap_chance=0.0)
+    dut._log.info(f"{bench.late_reads} tiles read after their done pulse")
+    assert bench.late_reads > 0, "no tile waited for the read of the tile before it"
 
 
 @cocotb.test()
