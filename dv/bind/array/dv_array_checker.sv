@@ -3,50 +3,57 @@
 module dv_array_checker
   import dv_pkg::*;
 #(
-    parameter int unsigned ROWS = 16,
-    parameter int unsigned COLS = 8
+    parameter  int unsigned ROWS  = 16,
+    parameter  int unsigned COLS  = 8,
+    localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     cmd_array_abort,
-    input logic                                     cmd_array_cmd_valid,
-    input logic                                     array_cmd_cmd_ready,
-    input logic                                     array_cmd_done_valid,
-    input logic                                     array_cmd_idle,
-    input dv_step_ctl_t                             issue_ctl,
-    input dv_step_ctl_t  [ROWS-1:0]                 skew_ctl,
-    input dv_lane_step_t [ROWS-1:0]                 issue_a,
-    input dv_a_ext_t     [ROWS-1:0]                 issue_a_ext,
-    input dv_lane_step_t [ROWS-1:0]                 skew_a,
-    input dv_a_ext_t     [ROWS-1:0]                 skew_a_ext,
-    input dv_lane_step_t [  ROWS:0][COLS-1:0]       grid_b,
-    input logic          [  ROWS:0][COLS-1:0][31:0] grid_b_index,
-    input logic          [ROWS-1:0]                 array_spm_a_valid,
-    input logic          [ROWS-1:0]                 array_spm_a_second_valid,
-    input logic          [COLS-1:0]                 array_spm_b_valid,
-    input logic                                     array_spm_reload_valid,
-    input logic                                     array_spm_reload_second_valid,
-    input logic          [     1:0]                 array_spm_drain_valid,
-    input logic          [     1:0]                 spm_array_drain_ready,
-    input dv_spm_req_t   [     1:0]                 array_spm_drain_req,
-    input logic          [ROWS-1:0][     1:0]       drain_pending,
-    input logic          [     1:0][     5:0]       writer_outstanding,
-    input logic                                     writer_head_committed,
-    input logic                                     writer_retire_valid,
-    input logic          [     1:0][    11:0]       writer_spm_ahead,
-    input logic          [    11:0]                 writer_mem_ahead,
-    input dv_spm_rsp_t   [     1:0]                 spm_array_drain_rsp,
-    input logic                                     array_mux_aw_valid,
-    input logic                                     mux_array_aw_ready,
-    input dv_axi_ax_t                               array_mux_aw,
-    input logic                                     array_mux_w_valid,
-    input logic                                     mux_array_w_ready,
-    input dv_axi_w_t                                array_mux_w,
-    input logic                                     array_mux_b_ready,
-    input logic                                     issue_busy,
-    input logic                                     issue_last_step,
-    input logic                                     issue_slot_free
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      cmd_array_abort,
+    input logic                                      cmd_array_cmd_valid,
+    input logic                                      array_cmd_cmd_ready,
+    input logic                                      array_cmd_done_valid,
+    input logic                                      array_cmd_idle,
+    input dv_step_ctl_t                              issue_ctl,
+    input dv_step_ctl_t  [ ROWS-1:0]                 skew_ctl,
+    input dv_lane_step_t [ ROWS-1:0]                 issue_a,
+    input dv_a_ext_t     [ ROWS-1:0]                 issue_a_ext,
+    input dv_lane_step_t [ ROWS-1:0]                 skew_a,
+    input dv_a_ext_t     [ ROWS-1:0]                 skew_a_ext,
+    input dv_lane_step_t [   ROWS:0][COLS-1:0]       grid_b,
+    input logic          [   ROWS:0][COLS-1:0][31:0] grid_b_index,
+    input logic          [ ROWS-1:0]                 array_spm_a_valid,
+    input logic          [ ROWS-1:0]                 array_spm_a_second_valid,
+    input logic          [ COLS-1:0]                 array_spm_b_valid,
+    input logic                                      array_spm_reload_valid,
+    input logic                                      array_spm_reload_second_valid,
+    input logic          [      1:0]                 array_spm_drain_valid,
+    input logic          [      1:0]                 spm_array_drain_ready,
+    input dv_spm_req_t   [      1:0]                 array_spm_drain_req,
+    input logic          [ ROWS-1:0][     1:0]       drain_pending,
+    input logic                                      drain_row_read,
+    input logic          [ROW_W-1:0]                 drain_row,
+    input logic          [ ROWS-1:0]                 drain_grid_read,
+    input logic                                      drain_tile_drained,
+    input logic          [      1:0][     5:0]       writer_outstanding,
+    input logic                                      writer_head_committed,
+    input logic                                      writer_retire_valid,
+    input logic          [      1:0][    11:0]       writer_spm_ahead,
+    input logic          [     11:0]                 writer_mem_ahead,
+    input dv_spm_rsp_t   [      1:0]                 spm_array_drain_rsp,
+    input logic                                      array_mux_aw_valid,
+    input logic                                      mux_array_aw_ready,
+    input dv_axi_ax_t                                array_mux_aw,
+    input logic                                      array_mux_w_valid,
+    input logic                                      mux_array_w_ready,
+    input dv_axi_w_t                                 array_mux_w,
+    input logic                                      array_mux_b_ready,
+    input logic                                      issue_busy,
+    input logic                                      issue_last_step,
+    input logic                                      issue_slot_free
 );
+
+  logic [2:0] tiles_held;
 
   // Keep the issue's start register equal to the slot it stands for
   a_issue_slot_free :
@@ -140,10 +147,30 @@ module dv_array_checker
     ));
   end
 
-  // Read a finished row before its PE shows the next tile
+  // Count tiles from their first step until the drain reads their last row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tiles_held <= '0;
+    end else begin
+      tiles_held <= tiles_held + 3'(issue_ctl.valid && issue_ctl.tile_first) - 3'(drain_tile_drained);
+    end
+  end
+
+  // Start a tile only after the drain of the tile two before it, because a
+  // PE holds two finished tiles at most
+  a_tile_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_ctl.valid && issue_ctl.tile_first |-> tiles_held <= 3'd1);
+
   for (genvar r = 0; r < ROWS; r++) begin : g_pending
-    a_one_tile_per_row :
-    assert property (@(posedge clk) disable iff (!rst_n || cmd_array_abort) drain_pending[r] <= 2'd1);
+    a_two_tiles_per_row :
+    assert property (@(posedge clk) disable iff (!rst_n || cmd_array_abort) drain_pending[r] <= 2'd2);
+
+    // Read a row again only after its PEs took the strobe of the last read,
+    // so that a waiting tile is shown by then
+    a_read_after_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_row_read && (drain_row == ROW_W'(r)) |-> !drain_grid_read[r]);
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_drain_port

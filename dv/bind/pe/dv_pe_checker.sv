@@ -22,9 +22,14 @@ module dv_pe_checker
     input logic                                merge_result_valid,
     input logic          [         31:0]       merge_result,
     input dv_pe_fop_t                          merge_result_op,
+    input logic                                merge_tile_done,
+    input logic                                merge_done_buffer,
     input logic                                pe_array_done_valid,
     input logic          [         31:0]       pe_array_phase0,
-    input logic          [         31:0]       pe_array_phase1
+    input logic          [         31:0]       pe_array_phase1,
+    input logic                                array_pe_drain_read,
+    input logic                                shown_unread,
+    input logic                                tile_waiting
 );
 
   localparam int unsigned STEP_COUNT_W = 4;
@@ -35,6 +40,7 @@ module dv_pe_checker
   logic [STEP_COUNT_W-1:0] steps_expected;
   logic [             1:0] buffer_busy;
   logic [             1:0] buffer_released;
+  logic                    done_buffer;
   logic                    step;
   logic                    merge_phase;
   logic [             3:0] merge_select_expected;
@@ -62,7 +68,14 @@ module dv_pe_checker
   always_comb begin
     for (int buffer = 0; buffer < 2; buffer++) begin
       buffer_released[buffer] = !buffer_busy[buffer]
-          || (pe_array_done_valid && (drain_buffer == buffer[0]));
+          || (pe_array_done_valid && (done_buffer == buffer[0]));
+    end
+  end
+
+  // Track the buffer of the done pulse, which the display may not show yet
+  always_ff @(posedge clk) begin
+    if (merge_tile_done) begin
+      done_buffer <= merge_done_buffer;
     end
   end
 
@@ -99,7 +112,7 @@ module dv_pe_checker
       for (int buffer = 0; buffer < 2; buffer++) begin
         if (merge_ctl.valid && merge_ctl.tile_first && (merge_ctl.buffer == buffer[0])) begin
           buffer_busy[buffer] <= 1'b1;
-        end else if (pe_array_done_valid && (drain_buffer == buffer[0])) begin
+        end else if (pe_array_done_valid && (done_buffer == buffer[0])) begin
           buffer_busy[buffer] <= 1'b0;
         end
       end
@@ -195,6 +208,21 @@ module dv_pe_checker
   assert property (@(posedge clk) disable iff (!rst_n) pe_array_done_valid |-> $past(
       step && array_pe_ctl.tile_last, 8
   ));
+
+  // Finish a tile only while no finished tile waits behind the shown one
+  a_done_none_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_tile_done |-> !tile_waiting);
+  a_waiting_behind_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_waiting |-> shown_unread);
+
+  // Take a read strobe only for a shown tile that is still unread
+  a_read_shown_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) array_pe_drain_read |-> shown_unread);
+
+  // Show a finished tile at its done pulse unless an unread one is shown
+  a_done_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_array_done_valid && !tile_waiting |-> drain_buffer == done_buffer);
 
   // Drive known outputs
   a_known_done :

@@ -16,7 +16,12 @@ bind dv_pe dv_pe_checker u_dv_pe_checker (
     .merge_result_valid(u_acc.result_valid),
     .merge_result(u_acc.result),
     .merge_result_op(u_acc.result_op),
+    .merge_tile_done(u_acc.tile_done),
+    .merge_done_buffer(u_acc.merge_buffer_a1),
     .pe_array_done_valid(pe_array_done_valid),
     .pe_array_phase0(pe_array_phase0),
-    .pe_array_phase1(pe_array_phase1)
+    .pe_array_phase1(pe_array_phase1),
+    .array_pe_drain_read(array_pe_drain_read),
+    .shown_unread(u_acc.shown_unread_q),
+    .tile_waiting(u_acc.tile_waiting_q)
 );
