@@ -174,7 +174,9 @@ module dv_pe_acc
 
   // Show a finished tile until the drain has read its row. A tile that
   // finishes before then waits in the other buffer, and the read strobe
-  // switches the display to it.
+  // switches the display to it. No third tile may finish while one waits,
+  // which the array ensures by starting a tile only after the drain has
+  // read the tile two before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pe_array_done_valid <= 1'b0;
