@@ -176,7 +176,8 @@ class SpmPorts:
     one per cycle. A write is committed to the image and counted on wdone in
     cycle n+3 or later (n+5 for a partial write), in request order and at
     most three a cycle. ``stall`` is the chance that ready is low in a cycle,
-    and the jitters add 0 to that many cycles to every response. A read takes
+    ``port_stall`` overrides it for the groups it names, and the jitters add 0
+    to that many cycles to every response. A read takes
     its word from the image when it is accepted or when it returns
     (``read_at``), both points that the specification allows.
 
@@ -201,13 +202,14 @@ class SpmPorts:
     """
 
     def __init__(self, dut, groups, rng, image=None, stall=0.0, read_jitter=0, write_jitter=0,
-                 read_at="return", log_reads=False, joins=True):
+                 read_at="return", log_reads=False, joins=True, port_stall=None):
         assert read_at in ("accept", "return"), f"read_at {read_at}"
         self.dut = dut
         self.groups = groups
         self.rng = rng
         self.image = image if image is not None else Scratchpad(defined=True)
         self.stall = stall
+        self.port_stall = dict(port_stall or {})
         self.read_jitter = read_jitter
         self.write_jitter = write_jitter
         self.read_at = read_at
@@ -344,11 +346,12 @@ class SpmPorts:
         # Draw for every port and cycle, also while ready is held low, so that
         # a seed gives one random stream whatever the stall and reset timing
         bits = 0
+        stall = self.port_stall.get(group.name, self.stall)
         for lane, port in enumerate(group.ports):
             if self.banks and group.operand:
                 ready = len(port.bank_queue) < QUEUE_DEPTH
             else:
-                ready = self.rng.random() >= self.stall
+                ready = self.rng.random() >= stall
             # Draw for the engine ports in the bank model too, so that the
             # runs that follow it keep their random stream
             if self.banks and group.engine:
