@@ -138,3 +138,25 @@ array_sparse_rate_mxint8_TIMEOUT := 2400
 $(eval $(call array_test,array_sparse_conv_speedup,sparse_conv_speedup,41))
 array_sparse_conv_speedup_MODULE := test_array_sparse
 array_sparse_conv_speedup_TIMEOUT := 5400
+
+# Short tiles behind a held-back reload and drain, at the reduced size and
+# at 16 by 8, and scale words that lanes must read afresh per descriptor
+$(eval $(call array_test,array_pileup_small,pileup_gemm|pileup_dwconv|pileup_abort,44))
+array_pileup_small_MODULE := test_array_pileup
+array_pileup_small_PARAMS := ROWS=4 COLS=2 TRAINING=1
+array_pileup_small_TIMEOUT := 900
+$(eval $(call array_test,array_pileup,pileup_gemm|pileup_abort,45))
+array_pileup_MODULE := test_array_pileup
+array_pileup_PARAMS := TRAINING=1
+array_pileup_TIMEOUT := 1500
+$(eval $(call array_test,array_pileup_dwconv,pileup_dwconv,48))
+array_pileup_dwconv_MODULE := test_array_pileup
+array_pileup_dwconv_PARAMS := TRAINING=1
+array_pileup_dwconv_TIMEOUT := 900
+$(eval $(call array_test,array_scale_reuse,scale_reuse|conv_scale_straddle,46))
+array_scale_reuse_MODULE := test_array_pileup
+array_scale_reuse_TIMEOUT := 1500
+$(eval $(call array_test,array_scale_reuse_small,scale_reuse|conv_scale_straddle,47))
+array_scale_reuse_small_MODULE := test_array_pileup
+array_scale_reuse_small_PARAMS := ROWS=4 COLS=2
+array_scale_reuse_small_TIMEOUT := 900
