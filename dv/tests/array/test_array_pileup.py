@@ -37,12 +37,13 @@ def training(dut):
     return int(dut.TRAINING.value) == 1
 
 
-def hold_back_ports(engine, stall):
-    """Drop ready on the reload and drain ports only, and on the AXI store channels."""
+def hold_back_ports(engine, stall, names=BACK_PORTS):
+    """Drop ready on the named reload and drain ports only, and with the
+    drain on the AXI store channels."""
     engine.spm.stall = 0.0
     engine.spm.read_jitter = engine.spm.write_jitter = 0
-    engine.spm.port_stall = {name: stall for name in BACK_PORTS}
-    engine.axi.stall = stall
+    engine.spm.port_stall = {name: stall for name in names}
+    engine.axi.stall = stall if "drain" in names else 0.0
 
 
 def stall_everywhere(engine, stall, jitter):
@@ -234,11 +235,12 @@ async def pileup_gemm(dut):
     reference = Reference(engine, trained)
     scale = 2 if rows >= 16 else 1
 
-    # Hold back the reload and drain on most cycles
-    for stall in (0.85, 0.6):
-        hold_back_ports(engine, stall)
+    # Hold back the reload and drain on most cycles, together and each alone
+    for stall, names, label in ((0.85, BACK_PORTS, "reload and drain"), (0.9, BACK_PORTS[2:], "drain alone"),
+                                (0.85, BACK_PORTS[:2], "reload alone"), (0.6, BACK_PORTS, "reload and drain")):
+        hold_back_ports(engine, stall, names)
         descs = short_gemms(engine, rng, Allocator(), trained, scale)
-        await run_group(dut, engine, reference, descs, f"GEMMs, reload and drain ready {1 - stall:.2f}")
+        await run_group(dut, engine, reference, descs, f"GEMMs, {label} ready {1 - stall:.2f}")
 
     # Drop ready on every port, with late responses
     stall_everywhere(engine, 0.4, 6)
