@@ -153,10 +153,10 @@ $(eval $(call array_test,array_pileup_dwconv,pileup_dwconv,48))
 array_pileup_dwconv_MODULE := test_array_pileup
 array_pileup_dwconv_PARAMS := TRAINING=1
 array_pileup_dwconv_TIMEOUT := 900
-$(eval $(call array_test,array_scale_reuse,scale_reuse|conv_scale_straddle,46))
+$(eval $(call array_test,array_scale_reuse,scale_reuse|conv_scale_straddle|scale_alias,46))
 array_scale_reuse_MODULE := test_array_pileup
 array_scale_reuse_TIMEOUT := 1500
-$(eval $(call array_test,array_scale_reuse_small,scale_reuse|conv_scale_straddle,47))
+$(eval $(call array_test,array_scale_reuse_small,scale_reuse|conv_scale_straddle|scale_alias,47))
 array_scale_reuse_small_MODULE := test_array_pileup
 array_scale_reuse_small_PARAMS := ROWS=4 COLS=2
 array_scale_reuse_small_TIMEOUT := 900

@@ -1,4 +1,4 @@
-"""Array engine tests: short tiles behind a slow drain, and scale words across descriptors"""
+"""Array tests of short tiles behind a slow drain, and of scale reuse"""
 
 import os
 
@@ -159,8 +159,26 @@ def backlog(engine, descs, first_end, first_commit, first_store):
     return most
 
 
+def overlaps(first, second):
+    return any(lo < other_hi and other_lo < hi for lo, hi in first for other_lo, other_hi in second)
+
+
+def check_disjoint(reference, descs, label):
+    """Descriptors issued back to back must not write bytes that another of them
+    reads or writes, since only the command processor orders those."""
+    ctx = reference.context()
+    prints = [(model_gemm if d.opcode == enc.OP_GEMM else model_conv).footprint(d, ctx) for d in descs]
+    for index, first in enumerate(prints):
+        for other, second in enumerate(prints[index + 1:], index + 1):
+            clash = (overlaps(first.spm_write, second.spm_read + second.spm_write)
+                     or overlaps(second.spm_write, first.spm_read)
+                     or overlaps(first.mem_write, second.mem_write))
+            assert not clash, f"{label}: descriptors {index} and {other} share bytes that one of them writes"
+
+
 async def run_group(dut, engine, reference, descs, label, limit=400000):
     """Issue descriptors back to back, wait for their dones and compare the images with the model's."""
+    check_disjoint(reference, descs, label)
     reference.sync()
     for desc in descs:
         reference.apply(desc)
@@ -490,6 +508,22 @@ async def scale_reuse(dut):
             await run_group(dut, engine, reference, [desc], f"{name} #{index}, {label}", limit=100000)
 
 
+def restripe_scales(engine, alloc, rng, case, depthwise, ifm_pitch, w_pitch, ifm_offset, w_offset):
+    """Give a convolution fresh scales at the given pitches, starting the given
+    bytes past a word boundary."""
+    blocks = case.cblocks
+    pixels = case.in_h * case.in_w
+    w_rows, w_length = (case.taps, blocks) if depthwise else (case.c_out, case.taps * blocks)
+    ifm_base = alloc.take(ifm_pitch * pixels + 64) + ifm_offset
+    w_base = alloc.take(w_pitch * w_rows + 64) + w_offset
+    for pixel in range(pixels):
+        engine.spm.image.write(ifm_base + pixel * ifm_pitch, rng.integers(118, 136, blocks, dtype=np.uint8).tobytes())
+    for row in range(w_rows):
+        engine.spm.image.write(w_base + row * w_pitch, rng.integers(118, 136, w_length, dtype=np.uint8).tobytes())
+    case.ifm_scale_addr, case.ifm_scale_pitch = ifm_base, ifm_pitch
+    case.w_scale_addr, case.w_scale_pitch = w_base, w_pitch
+
+
 @cocotb.test()
 async def conv_scale_straddle(dut):
     """CONVs whose tap and pixel scales straddle scale words at odd byte
@@ -514,28 +548,15 @@ async def conv_scale_straddle(dut):
     for index, (fa, fb, c, h, w, cout, kh, kw, s, p) in enumerate(shapes):
         case = ConvCase(fa, fb, c, h, w, cout, kh, kw, s, p)
         place_conv(engine.spm, case, alloc, rng, slack=0)
-        blocks = case.cblocks
 
-        # Move both scale tensors to odd offsets with odd pitches, so a tap's
+        # Lay both scale tensors out at odd offsets and pitches, so a tap's
         # or pixel's scales run across a word boundary
-        pixels = case.in_h * case.in_w
-        ifm_pitch = blocks + 1 + index % 3
-        w_pitch = case.taps * blocks + 1 + index % 2
-        ifm_bytes = engine.spm.image.read(case.ifm_scale_addr, pixels * case.ifm_scale_pitch)
-        w_bytes = engine.spm.image.read(case.w_scale_addr, case.c_out * case.w_scale_pitch)
-        ifm_base = alloc.take(ifm_pitch * pixels + 64) + 31 - 2 * index
-        w_base = alloc.take(w_pitch * case.c_out + 64) + 29 - 2 * index
-        for p in range(pixels):
-            row = ifm_bytes[p * case.ifm_scale_pitch:p * case.ifm_scale_pitch + blocks]
-            engine.spm.image.write(ifm_base + p * ifm_pitch, row)
-        for o in range(case.c_out):
-            row = w_bytes[o * case.w_scale_pitch:o * case.w_scale_pitch + case.taps * blocks]
-            engine.spm.image.write(w_base + o * w_pitch, row)
-        case.ifm_scale_addr, case.ifm_scale_pitch = ifm_base, ifm_pitch
-        case.w_scale_addr, case.w_scale_pitch = w_base, w_pitch
+        ifm_pitch = case.cblocks + 1 + index % 3
+        w_pitch = case.taps * case.cblocks + 1 + index % 2
+        restripe_scales(engine, alloc, rng, case, False, ifm_pitch, w_pitch, 31 - 2 * index, 29 - 2 * index)
         descs.append(case.descriptor())
         dut._log.info("CONV C=%d stride %d: input scales at %#x pitch %d, weight scales at %#x pitch %d", c, s,
-                      ifm_base, ifm_pitch, w_base, w_pitch)
+                      case.ifm_scale_addr, ifm_pitch, case.w_scale_addr, w_pitch)
     await run_group(dut, engine, reference, descs, "CONVs with straddling scales")
 
     # The same CONVs one at a time with their scales rewritten in between
@@ -545,3 +566,38 @@ async def conv_scale_straddle(dut):
         rewrite_scales(engine, rng, ranges)
         check_rewrite_matters(dut, reference, before, engine.spm.image, desc, f"CONV #{index}")
         await run_group(dut, engine, reference, [desc], f"CONV #{index} after a scale rewrite")
+
+
+@cocotb.test()
+async def scale_alias(dut):
+    """Scale words of one lane that lie 1 to 32 KiB apart, so that their word
+    addresses share the low bits, each against the model."""
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 5)
+    stall_everywhere(engine, 0.2, 2)
+    rng = np.random.default_rng(SEED + 5)
+    reference = Reference(engine, training(dut))
+    descs = []
+    alloc = Allocator()
+
+    # A lane's rows one stripe apart, and a B lane's one column tile apart
+    for span in (1024, 32768):
+        case = GemmCase(fm.FMT_E4M3, fm.FMT_E2M3, 3 * rows + 1, 3 * cols + 1, 64, panel=2,
+                        a_scale_pitch=span // rows, b_scale_pitch=span // cols)
+        place_gemm(engine.spm, case, alloc, rng)
+        descs.append(case.descriptor())
+        await run_group(dut, engine, reference, descs[-1:], f"GEMM, scales of a lane {span} bytes apart")
+
+    # Neighbouring pixels and taps 1 KiB, 4 KiB and 8 KiB apart
+    conv = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, 40, 6, 6, 2 * cols + 1, 3, 3, 1, 1)
+    place_conv(engine.spm, conv, alloc, rng)
+    restripe_scales(engine, alloc, rng, conv, False, 4096, 32768 // cols, 0, 7)
+    dw = ConvCase(fm.FMT_E4M3, fm.FMT_E2M1, 2 * cols + 3, 6, 6, 0, 3, 3, 1, 1)
+    place_dwconv(engine.spm, dw, alloc, rng)
+    restripe_scales(engine, alloc, rng, dw, True, 1024, 8192, 3, 0)
+    descs += [conv.descriptor(), dw.descriptor(depthwise=True)]
+    await run_group(dut, engine, reference, descs[-2:], "CONV and DWCONV, scales of a lane KiB apart")
+
+    # All of them back to back
+    await run_group(dut, engine, reference, descs, "every descriptor again, back to back")
