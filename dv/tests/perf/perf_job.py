@@ -40,15 +40,20 @@ BOUND_ROWS = 32
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "dv_pkg.sv"
 
-# Convolutions with packed input scales (ceil(C / 32) bytes a pixel), as a QUANT of the activations writes them
+# Convolutions with packed input scales (ceil(C / 32) bytes a pixel), as a QUANT of the activations writes them,
+# and one with a scratchpad word of input scales a pixel
 CONV_JOBS = {
     "conv_packed": (ConvCase("CONV 3x3 E4M3 C=64 c_out=16", FMT_E4M3, FMT_E4M3, 64, 16, (8, 8), 3, 1, 1), False),
+    "conv_scale_word": (ConvCase("CONV 3x3 E4M3 C=64 c_out=16", FMT_E4M3, FMT_E4M3, 64, 16, (8, 8), 3, 1, 1), False),
     "dwconv7_packed": (ConvCase("DWCONV 7x7 E4M3 C=64", FMT_E4M3, FMT_E4M3, 64, 64, (8, 8), 7, 1, 3), True),
     "dwconv3_packed": (ConvCase("DWCONV 3x3 E4M3 C=64", FMT_E4M3, FMT_E4M3, 64, 64, (8, 8), 3, 1, 1), True),
 }
 
 # Busy cycles between the first and last K-step that the Array section (Rate) gives each of them
-CONV_REQUIREMENT = {"conv_packed": 1.0, "dwconv7_packed": 0.45, "dwconv3_packed": 0.37}
+CONV_REQUIREMENT = {"conv_packed": 1.0, "conv_scale_word": 1.0, "dwconv7_packed": 0.45, "dwconv3_packed": 0.37}
+
+# Input scale pitch of the jobs that give each pixel a whole scratchpad word of scales, the rest of it filler
+CONV_IFM_SCALE_PITCH = {"conv_scale_word": 32}
 
 # Scratchpad layout of the convolution jobs
 CONV_IFM = 0x00000
@@ -202,7 +207,13 @@ class ConvJob:
         # Pack pixels, weight rows and both scale tables at their pitches
         ifm_bytes = b"".join(bytes(pack_codes(case.fmt_a, row.astype(np.uint8))) for row in self.ifm.codes)
         weight_bytes = b"".join(bytes(pack_codes(case.fmt_b, row.astype(np.uint8))) for row in self.weights.codes)
+        ifm_scale_pitch = CONV_IFM_SCALE_PITCH.get(kind, nb)
         ifm_scales = self.ifm.scales.astype(np.uint8).tobytes()
+
+        # Fill the rest of each pixel's scale word with E8M0 scales that would change the result if read
+        if ifm_scale_pitch > nb:
+            filler = np.random.default_rng([seed, ifm_scale_pitch]).integers(112, 143, (height * width, ifm_scale_pitch - nb))
+            ifm_scales = np.concatenate([self.ifm.scales.astype(np.uint8), filler.astype(np.uint8)], axis=1).tobytes()
         w_scales = self.weights.scales.astype(np.uint8).tobytes()
         expect(len(ifm_bytes) == height * width * pixel_pitch and len(weight_bytes) == weight_lines * w_pitch,
                "packed operands do not have the descriptor's pitches")
@@ -217,7 +228,7 @@ class ConvJob:
         self.desc = descriptor(fmt_a=case.fmt_a, fmt_b=case.fmt_b, kernel_h_m1=case.kernel - 1, kernel_w_m1=case.kernel - 1,
                                stride_m1=case.stride - 1, pad=case.pad, c_in=case.c_in, c_out=channels, in_h=height, in_w=width,
                                out_h=out_h, out_w=out_w, ifm_addr=CONV_IFM, pixel_pitch=pixel_pitch, ifm_scale_addr=CONV_IFM_SCALES,
-                               ifm_scale_pitch=nb, w_addr=CONV_WEIGHTS, w_pitch=w_pitch, w_scale_addr=CONV_W_SCALES,
+                               ifm_scale_pitch=ifm_scale_pitch, w_addr=CONV_WEIGHTS, w_pitch=w_pitch, w_scale_addr=CONV_W_SCALES,
                                w_scale_pitch=w_scale_pitch, out_addr=CONV_OUT, out_pitch=self.out_pitch, **enc.signal_fields(SEM_DONE))
         body = loads + [wait(enc.QUEUE_ARRAY, SEM_LOADS, len(loads)), self.desc, wait(enc.QUEUE_DMA, SEM_DONE, 1),
                         dma_store(CONV_OUT, DEST, self.pixels * self.out_pitch)]

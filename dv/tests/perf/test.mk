@@ -46,6 +46,8 @@ PERF_CONV_MEMORY := +read_latency=20 +write_latency=20 +r_stall=0 +other_stall=0
 $(eval $(call perf_test,top_conv_rate_packed,conv_packed,118,$(PERF_CONV_MEMORY)))
 $(eval $(call perf_test,top_dwconv7_rate_packed,dwconv7_packed,119,$(PERF_CONV_MEMORY)))
 $(eval $(call perf_test,top_dwconv3_rate_packed,dwconv3_packed,120,$(PERF_CONV_MEMORY)))
+# The same CONV with a whole scratchpad word of input scales a pixel (ifm_scale_pitch 32), its unused bytes random
+$(eval $(call perf_test,top_conv_rate_scale_word,conv_scale_word,130,$(PERF_CONV_MEMORY)))
 
 .PHONY: perf-sv perf-sv-tiled
 
