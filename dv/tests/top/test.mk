@@ -241,3 +241,11 @@ top_conv_wide_training_TIMEOUT := 1500
 $(eval $(call top_test,top_conv_wide_shipped,conv_wide_shipped,313,0,,))
 top_conv_wide_shipped_MODULE := test_top_conv_wide
 top_conv_wide_shipped_TIMEOUT := 1500
+
+# Scale words shared by taps, rows and descriptors, short tiles beside DMA traffic, in test_top_scale_words.py
+$(eval $(call top_module_test,top_scale_rewrite,scale_rewrite,321,0,test_top_scale_words))
+$(eval $(call top_module_test,top_scale_layouts,scale_layouts,322,0,test_top_scale_words))
+$(eval $(call top_module_test,top_scale_abort,scale_abort,323,0,test_top_scale_words))
+$(eval $(call top_module_test,top_short_tiles_inference,short_tiles,324,0,test_top_scale_words))
+$(eval $(call top_module_test,top_short_tiles_training,short_tiles,325,1,test_top_scale_words))
+top_scale_layouts_TIMEOUT := 900
