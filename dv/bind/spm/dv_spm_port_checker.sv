@@ -1,21 +1,24 @@
 // Scratchpad port queue checker
 
 module dv_spm_port_checker
+  import dv_pkg::SPM_WADDR_W;
   import dv_pkg::dv_spm_req_t;
+  import dv_pkg::spm_bank_of;
 #(
     parameter int unsigned BANK_W = 5
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     port_spm_valid,
-    input logic                     spm_port_ready,
-    input dv_spm_req_t              port_spm_req,
-    input logic                     port_bank_valid,
-    input logic        [BANK_W-1:0] port_bank_index,
-    input logic                     port_bank_write,
-    input logic                     port_bank_partial,
-    input logic                     bank_port_grant,
-    input logic        [       1:0] queue_count_q
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          port_spm_valid,
+    input logic                          spm_port_ready,
+    input dv_spm_req_t                   port_spm_req,
+    input logic                          port_bank_valid,
+    input logic        [     BANK_W-1:0] port_bank_index,
+    input logic        [SPM_WADDR_W-1:0] port_bank_addr,
+    input logic                          port_bank_write,
+    input logic                          port_bank_partial,
+    input logic                          bank_port_grant,
+    input logic        [            1:0] queue_count_q
 );
 
   // Refuse requests while in reset
@@ -49,6 +52,13 @@ module dv_spm_port_checker
   ) && $stable(
       port_bank_partial
   ));
+
+  // Keep the head's bank that of its word, which the joined reads rely on
+  a_head_bank_of_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_bank_valid |-> port_bank_index == BANK_W'(spm_bank_of(
+      port_bank_addr, BANK_W
+  )));
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

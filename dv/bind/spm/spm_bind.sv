@@ -27,6 +27,7 @@ bind dv_spm_port dv_spm_port_checker #(
     .port_spm_req     (port_spm_req),
     .port_bank_valid  (port_bank_valid),
     .port_bank_index  (port_bank_index),
+    .port_bank_addr   (port_bank_addr),
     .port_bank_write  (port_bank_write),
     .port_bank_partial(port_bank_partial),
     .bank_port_grant  (bank_port_grant),
