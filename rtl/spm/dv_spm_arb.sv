@@ -7,13 +7,15 @@ module dv_spm_arb #(
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
     localparam int unsigned LOWER_PORTS = ENGINE_PORTS + DMA_PORTS
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic [PORTS-1:0] port_arb_req,
-    input  logic [PORTS-1:0] port_arb_urgent,
-    input  logic [PORTS-1:0] port_arb_partial,
-    output logic [PORTS-1:0] arb_port_grant,
-    output logic             arb_bank_valid
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [        PORTS-1:0] port_arb_req,
+    input  logic [        PORTS-1:0] port_arb_urgent,
+    input  logic [        PORTS-1:0] port_arb_partial,
+    output logic [        PORTS-1:0] arb_port_grant,
+    output logic [OPERAND_PORTS-1:0] arb_operand_grant,
+    output logic                     arb_operand_open,
+    output logic                     arb_bank_valid
 );
 
   localparam int unsigned ENGINE_BASE = OPERAND_PORTS;
@@ -54,6 +56,7 @@ module dv_spm_arb #(
   logic urgent_any;
   logic calm_any;
   logic arb_free;
+  logic arb_urgent_first;
   tier_e arb_tier;
   logic [LOCK_W-1:0] arb_lock_q;
   logic arb_last_urgent_q;
@@ -69,8 +72,10 @@ module dv_spm_arb #(
   // Choose the tier. An aged request goes first, but not twice in a row
   // while a request that has not aged is waiting, so aged traffic alone
   // cannot starve the operand lanes.
+  assign arb_urgent_first = urgent_any && !(arb_last_urgent_q && calm_any);
+
   always_comb begin
-    if (urgent_any && !(arb_last_urgent_q && calm_any)) begin
+    if (arb_urgent_first) begin
       arb_tier = TIER_URGENT;
     end else if (operand_any) begin
       arb_tier = TIER_OPERAND;
@@ -152,6 +157,12 @@ module dv_spm_arb #(
       endcase
     end
   end
+
+  // Offer the operand pick apart from the tier choice. The pick is granted
+  // exactly when the bank is open to it, which the joined reads use to bring
+  // the tier choice in after their word compare.
+  assign arb_operand_grant = operand_grant;
+  assign arb_operand_open = arb_free && !arb_urgent_first;
 
   assign arb_bank_valid = arb_free && (operand_any || engine_any || dma_any);
   assign arb_urgent = arb_bank_valid && (arb_tier == TIER_URGENT);

@@ -11,16 +11,19 @@ module dv_spm_bank
 #(
     parameter int unsigned BANKS = 32,
     parameter int unsigned BANK_WORDS = 1024,
-    localparam int unsigned PORTS = SPM_PORTS
+    localparam int unsigned PORTS = SPM_PORTS,
+    localparam int unsigned OPERAND_PORTS = SPM_PORT_RELOAD - SPM_PORT_A0
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic        [     PORTS-1:0] port_bank_req,
-    input  logic        [     PORTS-1:0] port_bank_urgent,
-    input  logic        [     PORTS-1:0] port_bank_partial,
-    input  dv_spm_req_t                  port_bank_entry  [PORTS],
-    output logic        [     PORTS-1:0] bank_port_grant,
-    output logic        [SPM_WORD_W-1:0] bank_port_rdata
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic        [        PORTS-1:0] port_bank_req,
+    input  logic        [        PORTS-1:0] port_bank_urgent,
+    input  logic        [        PORTS-1:0] port_bank_partial,
+    input  dv_spm_req_t                     port_bank_entry        [PORTS],
+    output logic        [        PORTS-1:0] bank_port_grant,
+    output logic        [OPERAND_PORTS-1:0] bank_port_operand_grant,
+    output logic                            bank_port_operand_open,
+    output logic        [   SPM_WORD_W-1:0] bank_port_rdata
 );
 
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -52,17 +55,19 @@ module dv_spm_bank
 
   // Arbitrate among the ports aimed at this bank
   dv_spm_arb #(
-      .OPERAND_PORTS(SPM_PORT_RELOAD - SPM_PORT_A0),
+      .OPERAND_PORTS(OPERAND_PORTS),
       .ENGINE_PORTS (SPM_PORT_DMA_RD0 - SPM_PORT_RELOAD),
       .DMA_PORTS    (SPM_PORTS - SPM_PORT_DMA_RD0)
   ) u_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .port_arb_req    (port_bank_req),
-      .port_arb_urgent (port_bank_urgent),
-      .port_arb_partial(port_bank_partial),
-      .arb_port_grant  (bank_port_grant),
-      .arb_bank_valid  (arb_valid)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_arb_req     (port_bank_req),
+      .port_arb_urgent  (port_bank_urgent),
+      .port_arb_partial (port_bank_partial),
+      .arb_port_grant   (bank_port_grant),
+      .arb_operand_grant(bank_port_operand_grant),
+      .arb_operand_open (bank_port_operand_open),
+      .arb_bank_valid   (arb_valid)
   );
 
   // Register the grant

@@ -10,13 +10,15 @@ module dv_spm_arb_checker #(
     localparam int unsigned PORTS = OPERAND_PORTS + ENGINE_PORTS + DMA_PORTS,
     localparam int unsigned LOWER_PORTS = ENGINE_PORTS + DMA_PORTS
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [PORTS-1:0] port_arb_req,
-    input logic [PORTS-1:0] port_arb_urgent,
-    input logic [PORTS-1:0] port_arb_partial,
-    input logic [PORTS-1:0] arb_port_grant,
-    input logic             arb_last_urgent_q
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [        PORTS-1:0] port_arb_req,
+    input logic [        PORTS-1:0] port_arb_urgent,
+    input logic [        PORTS-1:0] port_arb_partial,
+    input logic [        PORTS-1:0] arb_port_grant,
+    input logic [OPERAND_PORTS-1:0] arb_operand_grant,
+    input logic                     arb_operand_open,
+    input logic                     arb_last_urgent_q
 );
 
   // Longest head wait: a bank slot costs at most three cycles, and aged
@@ -41,6 +43,16 @@ module dv_spm_arb_checker #(
 
   a_grant_to_requester :
   assert property (@(posedge clk) disable iff (!rst_n) (arb_port_grant & ~port_arb_req) == '0);
+
+  // Grant the operand pick exactly when the bank is open to it, which the
+  // joined reads of the scratchpad rely on
+  a_operand_pick_to_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_operand_grant & ~port_arb_req[OPERAND_PORTS-1:0]) == '0);
+
+  a_operand_pick_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_port_grant[OPERAND_PORTS-1:0] == (arb_operand_grant & {OPERAND_PORTS{arb_operand_open}}));
 
   // Serve a lower class ahead of a waiting higher class only when aged,
   // and not twice running while a request that has not aged waits

@@ -47,6 +47,8 @@ bind dv_spm_arb dv_spm_arb_checker #(
     .port_arb_urgent  (port_arb_urgent),
     .port_arb_partial (port_arb_partial),
     .arb_port_grant   (arb_port_grant),
+    .arb_operand_grant(arb_operand_grant),
+    .arb_operand_open (arb_operand_open),
     .arb_last_urgent_q(arb_last_urgent_q)
 );
 

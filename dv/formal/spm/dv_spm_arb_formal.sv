@@ -37,6 +37,8 @@ module dv_spm_arb_formal #(
   logic [AGE_W-1:0] head_age_q[PORTS];
   logic [WAIT_W-1:0] head_wait_q[PORTS];
   logic [PORTS-1:0] grant;
+  logic [OPERAND_PORTS-1:0] operand_grant;
+  logic operand_open;
   logic grant_valid;
   logic overtake;
 
@@ -94,13 +96,15 @@ module dv_spm_arb_formal #(
       .ENGINE_PORTS (ENGINE_PORTS),
       .DMA_PORTS    (DMA_PORTS)
   ) u_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .port_arb_req    (head_valid_q),
-      .port_arb_urgent (head_urgent),
-      .port_arb_partial(head_partial_q),
-      .arb_port_grant  (grant),
-      .arb_bank_valid  (grant_valid)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_arb_req     (head_valid_q),
+      .port_arb_urgent  (head_urgent),
+      .port_arb_partial (head_partial_q),
+      .arb_port_grant   (grant),
+      .arb_operand_grant(operand_grant),
+      .arb_operand_open (operand_open),
+      .arb_bank_valid   (grant_valid)
   );
 
   // Grant at most one requester, and only a requester
@@ -112,6 +116,14 @@ module dv_spm_arb_formal #(
 
   a_grant_valid :
   assert property (@(posedge clk) !rst_n || grant_valid == (grant != '0));
+
+  // Grant the operand pick exactly when the bank is open to it
+  a_operand_pick_to_requester :
+  assert property (@(posedge clk) !rst_n || (operand_grant & ~head_valid_q[OPERAND_PORTS-1:0]) == '0);
+
+  a_operand_pick_granted :
+  assert property (@(posedge clk)
+      !rst_n || grant[OPERAND_PORTS-1:0] == (operand_grant & {OPERAND_PORTS{operand_open}}));
 
   // Serve a lower class ahead of a waiting higher class only when aged
   assign overtake = ((grant & ENGINE_MASK) != '0 && (head_valid_q & OPERAND_MASK) != '0)
