@@ -46,6 +46,11 @@ module dv_spm
   logic [JOIN_PORTS-1:0] join_head_read;
   logic [JOIN_PORTS-1:0] join_same_word[JOIN_PORTS];
   logic [JOIN_PORTS-1:0] join_port_take;
+  logic [SPM_PORT_RELOAD-1:0] bank_port_operand_grant[BANKS];
+  logic [BANKS-1:0] bank_port_operand_open;
+  logic [JOIN_PORTS-1:0] join_operand_grant;
+  logic [JOIN_PORTS-1:0] join_bank_open;
+  logic [JOIN_PORTS-1:0] join_word_picked;
   logic [SPM_WORD_W-1:0] bank_port_rdata[BANKS];
   logic [PORTS-1:0] xbar_port_urgent[BANKS];
   logic [PORTS-1:0] xbar_port_partial[BANKS];
@@ -188,14 +193,33 @@ module dv_spm
     end
   end
 
-  // Serve a waiting read of the granted word with the grant
+  // Collect the operand picks of the second A ports
+  always_comb begin
+    join_operand_grant = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      join_operand_grant = join_operand_grant | bank_port_operand_grant[b][JOIN_FIRST+:JOIN_PORTS];
+    end
+  end
+
+  // Find the heads whose word the bank picked for another second A port
   always_comb begin
     for (int j = 0; j < JOIN_PORTS; j++) begin
-      join_port_take[j] = 1'b0;
+      join_word_picked[j] = 1'b0;
       for (int i = 0; i < JOIN_PORTS; i++) begin
-        join_port_take[j] = join_port_take[j]
-            || (xbar_port_grant[JOIN_FIRST+i] && join_same_word[i][j]);
+        join_word_picked[j] = join_word_picked[j]
+            || (join_operand_grant[i] && join_same_word[i][j]);
       end
+    end
+  end
+
+  // Serve a waiting read of the granted word with the grant. A pick is a
+  // grant when its bank is open to the operand tier, and every read of one
+  // word sits in one bank, so each head looks up its own bank. That bit
+  // arrives last and meets the pop in one AND.
+  always_comb begin
+    for (int j = 0; j < JOIN_PORTS; j++) begin
+      join_bank_open[j] = bank_port_operand_open[port_bank_index[JOIN_FIRST+j]];
+      join_port_take[j] = join_bank_open[j] && join_word_picked[j];
     end
   end
 
@@ -203,7 +227,8 @@ module dv_spm
   always_comb begin
     queue_port_take = xbar_port_grant[SPM_PORT_DMA_WR0-1:0];
     for (int j = 0; j < JOIN_PORTS; j++) begin
-      queue_port_take[JOIN_FIRST+j] = xbar_port_grant[JOIN_FIRST+j] || join_port_take[j];
+      queue_port_take[JOIN_FIRST+j] = (join_bank_open[j] && join_operand_grant[j])
+          || join_port_take[j];
     end
   end
 
@@ -213,14 +238,16 @@ module dv_spm
         .BANKS     (BANKS),
         .BANK_WORDS(BANK_WORDS)
     ) u_bank (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .port_bank_req    (xbar_port_req[b]),
-        .port_bank_urgent (xbar_port_urgent[b]),
-        .port_bank_partial(xbar_port_partial[b]),
-        .port_bank_entry  (xbar_port_entry[b]),
-        .bank_port_grant  (bank_port_grant[b]),
-        .bank_port_rdata  (bank_port_rdata[b])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .port_bank_req          (xbar_port_req[b]),
+        .port_bank_urgent       (xbar_port_urgent[b]),
+        .port_bank_partial      (xbar_port_partial[b]),
+        .port_bank_entry        (xbar_port_entry[b]),
+        .bank_port_grant        (bank_port_grant[b]),
+        .bank_port_operand_grant(bank_port_operand_grant[b]),
+        .bank_port_operand_open (bank_port_operand_open[b]),
+        .bank_port_rdata        (bank_port_rdata[b])
     );
   end
 
