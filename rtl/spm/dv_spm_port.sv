@@ -30,15 +30,17 @@ module dv_spm_port
   localparam int unsigned SLOTS = 2;
   localparam int unsigned COUNT_W = 2;
 
-  dv_spm_req_t               queue_req_q     [SLOTS];
-  logic        [ BANK_W-1:0] queue_bank_q    [SLOTS];
-  logic                      queue_partial_q [SLOTS];
+  dv_spm_req_t               queue_req_q        [SLOTS];
+  logic        [ BANK_W-1:0] queue_bank_q       [SLOTS];
+  logic                      queue_partial_q    [SLOTS];
   logic                      queue_wr_ptr_q;
   logic                      queue_rd_ptr_q;
   logic        [COUNT_W-1:0] queue_count_q;
+  logic        [COUNT_W-1:0] queue_count_kept;
+  logic        [COUNT_W-1:0] queue_count_popped;
   logic                      queue_open_q;
   logic                      queue_launch_q;
-  logic        [  AGE_W-1:0] queue_age_q     [SLOTS];
+  logic        [  AGE_W-1:0] queue_age_q        [SLOTS];
   logic        [  SLOTS-1:0] queue_aging;
   logic                      queue_push;
   logic                      queue_pop;
@@ -61,6 +63,11 @@ module dv_spm_port
     end
   end
 
+  // Count for either pop ahead of it. The pop of a second A port carries
+  // its bank's tier choice and the join, so it only selects at the flop.
+  assign queue_count_kept   = queue_push ? queue_count_q + 1'b1 : queue_count_q;
+  assign queue_count_popped = queue_push ? queue_count_q : queue_count_q - 1'b1;
+
   // Advance pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,9 +81,7 @@ module dv_spm_port
       if (queue_pop) begin
         queue_rd_ptr_q <= !queue_rd_ptr_q;
       end
-      if (queue_push != queue_pop) begin
-        queue_count_q <= queue_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
-      end
+      queue_count_q <= queue_pop ? queue_count_popped : queue_count_kept;
     end
   end
 
