@@ -27,6 +27,7 @@ bind dv_spm_port dv_spm_port_checker #(
     .port_spm_req     (port_spm_req),
     .port_bank_valid  (port_bank_valid),
     .port_bank_index  (port_bank_index),
+    .port_bank_addr   (port_bank_addr),
     .port_bank_write  (port_bank_write),
     .port_bank_partial(port_bank_partial),
     .bank_port_grant  (bank_port_grant),
@@ -46,6 +47,8 @@ bind dv_spm_arb dv_spm_arb_checker #(
     .port_arb_urgent  (port_arb_urgent),
     .port_arb_partial (port_arb_partial),
     .arb_port_grant   (arb_port_grant),
+    .arb_operand_grant(arb_operand_grant),
+    .arb_operand_open (arb_operand_open),
     .arb_last_urgent_q(arb_last_urgent_q)
 );
 
