@@ -11,7 +11,8 @@ package dv_array_pkg;
   localparam int unsigned SCALE_PITCH_W = 16;
 
   // One segment of a tile (a GEMM row or one kernel tap) walked by every
-  // lane of one side
+  // lane of one side. Only segments after the first of a descriptor set
+  // scale_keep, which lets a lane reuse the scale word it read last.
   typedef struct packed {
     logic                     own_rows;
     logic [SPM_ADDR_W-1:0]    base;
@@ -25,6 +26,7 @@ package dv_array_pkg;
     logic                     wide;
     logic [WORDS_W-1:0]       row_words;
     logic [4:0]               lanes;
+    logic                     scale_keep;
     logic                     sparse;
     logic [BLOCKS_W-1:0]      tap_blocks;
     logic [SPM_ADDR_W-1:0]    index_base;

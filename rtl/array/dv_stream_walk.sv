@@ -138,6 +138,7 @@ module dv_stream_walk
   logic          [              3:0] stripe_in_panel_q;
   logic          [          N_W-1:0] col_tile_q;
   logic                              first_seg_q;
+  logic                              desc_start_q;
   logic          [   SPM_ADDR_W-1:0] a_stripe_q;
   logic          [   SPM_ADDR_W-1:0] a_panel_q;
   logic          [   SPM_ADDR_W-1:0] a_scale_stripe_q;
@@ -245,6 +246,7 @@ module dv_stream_walk
     walk_a_tile.wide = dw_bf16;
     walk_a_tile.row_words = depthwise_q ? a_channel_words : a_words_q;
     walk_a_tile.lanes = trans_a_q ? 5'd0 : a_lanes;
+    walk_a_tile.scale_keep = !desc_start_q;
 
     walk_b_tile = '0;
     walk_b_tile.own_rows = 1'b0;
@@ -259,6 +261,7 @@ module dv_stream_walk
     walk_b_tile.wide = dw_bf16;
     walk_b_tile.row_words = depthwise_q ? b_channel_words : b_words_q;
     walk_b_tile.lanes = trans_b_q ? 5'd0 : (depthwise_q ? 5'd1 : b_lanes);
+    walk_b_tile.scale_keep = !desc_start_q;
     walk_b_tile.sparse = sparse_q;
     walk_b_tile.tap_blocks = seg_blocks_q;
     walk_b_tile.index_base = index_tile_q;
@@ -520,14 +523,17 @@ module dv_stream_walk
       stripe_in_panel_q <= '0;
       col_tile_q        <= '0;
       first_seg_q       <= 1'b1;
+      desc_start_q      <= 1'b1;
     end else if (walk_state_q == WALK_WORDS) begin
       stripe_q          <= '0;
       panel_stripe_q    <= '0;
       stripe_in_panel_q <= '0;
       col_tile_q        <= '0;
       first_seg_q       <= 1'b1;
+      desc_start_q      <= 1'b1;
     end else if (seg_fire) begin
-      first_seg_q <= seg_last;
+      first_seg_q  <= seg_last;
+      desc_start_q <= 1'b0;
       if (seg_last) begin
         if (!last_stripe) begin
           stripe_q          <= stripe_q + 1'b1;
