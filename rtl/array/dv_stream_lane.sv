@@ -15,6 +15,10 @@ module dv_stream_lane
     localparam int unsigned PORTS = SECOND ? 2 : 1,
     localparam int unsigned SCALE_PORT = PORTS - 1,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
+    // A repeat is only ever the first scale word of a tile, so one token
+    // per queued tile covers the repeats. The walker waits for room, which
+    // happens only when it runs a full queue ahead of the unpacker.
+    localparam int unsigned TOKEN_DEPTH = TILE_DEPTH,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
     input  logic                            clk,
@@ -64,6 +68,7 @@ module dv_stream_lane
     logic [2:0]             dead;
     logic [3:0]             quads;
     logic                   scaled;
+    logic                   scale_keep;
     logic                   sparse;
     logic [BLOCKS_W-1:0]    tap_blocks;
     logic [SPM_WADDR_W-1:0] index_word;
@@ -106,6 +111,19 @@ module dv_stream_lane
   logic                           scale_take;
   logic        [    TILE_PTR_W:0] scale_lead;
   logic                           scale_ahead;
+  logic                           scale_repeat;
+  logic                           scale_step;
+
+  // Reuse of the last scale word
+  logic                           kept_valid_q;
+  logic        [ SPM_WADDR_W-1:0] kept_word_q;
+  logic                           kept_match;
+  logic        [  SPM_WORD_W-1:0] held_word_q;
+  logic                           scale_read_want;
+  logic                           token_ready;
+  logic                           token_valid;
+  logic                           token_repeat;
+  logic                           port_scale_pop;
 
   // Index words of a compressed row
   // Each walker reads its own fields of the tile
@@ -191,6 +209,7 @@ module dv_stream_lane
     // depthwise step takes 8 channels, two BF16 groups.
     tile_new.quads = walk_lane_tile.wide ? 4'd4 : block_quads(walk_lane_tile.fmt, INDICES && walk_lane_tile.sparse);
     tile_new.scaled = (walk_lane_tile.fmt != FMT_BF16);
+    tile_new.scale_keep = walk_lane_tile.scale_keep;
     tile_new.sparse = INDICES && walk_lane_tile.sparse;
     tile_new.tap_blocks = walk_lane_tile.tap_blocks;
     tile_new.index_word = tile_index_addr[SPM_ADDR_W-1:5];
@@ -264,16 +283,68 @@ module dv_stream_lane
   assign scale_left_now = scale_started_q ? scale_left_q : $signed({2'b00, scale_tile.blocks});
   assign scale_left_next = scale_left_now - (scale_started_q ?
       (BLOCKS_W + 2)'(32) : (BLOCKS_W + 2)'(6'd32 - {1'b0, scale_tile.scale_addr[4:0]}));
-  assign scale_req_want = !flush && scale_tile_valid && scale_tile.active && (scale_tile.fmt != FMT_BF16);
+  assign scale_req_want = !flush && scale_tile_valid && scale_tile.active && (scale_tile.fmt != FMT_BF16) &&
+      token_ready;
+  assign scale_step = scale_take || scale_repeat;
   assign scale_tile_end = scale_tile_valid &&
-      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_take && (scale_left_next <= 0)));
+      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_step && (scale_left_next <= 0)));
   assign scale_take = port_scale_take[SCALE_PORT];
+
+  // Take the next scale word from the held one when it is the kept word.
+  // The first word of a tile that starts a descriptor is always read, since
+  // another queue may have rewritten it since the last descriptor.
+  assign kept_match = kept_valid_q && (scale_word_now == kept_word_q) && (scale_started_q || scale_tile.scale_keep);
+  assign scale_repeat = scale_req_want && kept_match;
+  assign scale_read_want = scale_req_want && !kept_match;
+
+  // Keep the address of the last word taken. A tile that starts a
+  // descriptor and reads no scales (inactive or BF16) drops it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= 1'b0;
+      kept_word_q  <= '0;
+    end else if (flush) begin
+      kept_valid_q <= 1'b0;
+    end else if (scale_step) begin
+      kept_valid_q <= 1'b1;
+      kept_word_q  <= scale_word_now;
+    end else if (scale_tile_end && !scale_tile.scale_keep) begin
+      kept_valid_q <= 1'b0;
+    end
+  end
+
+  // Queue one token per scale word, set for a repeat of the held word
+  dv_fifo #(
+      .WIDTH(1),
+      .DEPTH(TOKEN_DEPTH)
+  ) u_token_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scale_step),
+      .in_ready (token_ready),
+      .in_data  (scale_repeat),
+      .out_valid(token_valid),
+      .out_ready(scale_pop),
+      .out_data (token_repeat),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Hold the last word popped from the port
+  assign port_scale_pop = scale_pop && token_valid && !token_repeat;
+
+  always_ff @(posedge clk) begin
+    if (port_scale_pop) begin
+      held_word_q <= port_scale_word[SCALE_PORT];
+    end
+  end
 
   // Read a later tile's scales only in cycles the data walk of the scale
   // port leaves free. At a job start every lane would otherwise spend its
   // first reads on the scales of four tiles, and the lanes meet on the same
   // banks before their first block is in.
-  assign scale_lead = tile_scale_ptr_q - tile_data_ptr_q[SCALE_PORT];
+  assign scale_lead  = tile_scale_ptr_q - tile_data_ptr_q[SCALE_PORT];
   assign scale_ahead = (scale_lead != '0) && !scale_lead[TILE_PTR_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,7 +359,7 @@ module dv_stream_lane
     end else if (scale_tile_end) begin
       tile_scale_ptr_q <= tile_scale_ptr_q + 1'b1;
       scale_started_q  <= 1'b0;
-    end else if (scale_take) begin
+    end else if (scale_step) begin
       scale_started_q <= 1'b1;
       scale_word_q    <= scale_word_now + 1'b1;
       scale_left_q    <= scale_left_next;
@@ -357,10 +428,10 @@ module dv_stream_lane
         .data_addr         (data_addr[p]),
         .data_take         (data_take[p]),
         .data_credit       (data_credit[p]),
-        .scale_want        ((p == SCALE_PORT) && scale_req_want),
+        .scale_want        ((p == SCALE_PORT) && scale_read_want),
         .scale_addr        (scale_word_now),
         .scale_defer       (scale_ahead),
-        .scale_pop         (scale_pop),
+        .scale_pop         (port_scale_pop),
         .index_want        ((p == SCALE_PORT) && index_req_want),
         .index_addr        (index_tile.index_word + SPM_WADDR_W'(index_count_q)),
         .index_defer       (index_ahead),
@@ -416,8 +487,8 @@ module dv_stream_lane
 
   assign data_valid  = port_data_valid[pick];
   assign data_word   = port_data_word[pick];
-  assign scale_valid = port_scale_valid[SCALE_PORT];
-  assign scale_word  = port_scale_word[SCALE_PORT];
+  assign scale_valid = token_valid && (token_repeat || port_scale_valid[SCALE_PORT]);
+  assign scale_word  = token_repeat ? held_word_q : port_scale_word[SCALE_PORT];
   assign index_valid = port_index_valid[SCALE_PORT];
   assign index_word  = port_index_word[SCALE_PORT];
 
@@ -478,6 +549,6 @@ module dv_stream_lane
       .unpack_idle      (unpack_idle)
   );
 
-  assign lane_idle = (&port_idle) && (tile_wr_ptr_q == tile_unpack_ptr_q) && unpack_idle;
+  assign lane_idle = (&port_idle) && (tile_wr_ptr_q == tile_unpack_ptr_q) && unpack_idle && !token_valid;
 
 endmodule
