@@ -59,7 +59,22 @@ bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
     .data_pop               (data_pop),
     .data_valid             (data_valid),
     .index_pop              (index_pop),
-    .index_valid            (index_valid)
+    .index_valid            (index_valid),
+    .scale_tile_valid       (scale_tile_valid),
+    .scale_tile_keep        (scale_tile.scale_keep),
+    .scale_started          (scale_started_q),
+    .scale_word_now         (scale_word_now),
+    .scale_take             (scale_take),
+    .scale_repeat           (scale_repeat),
+    .scale_step             (scale_step),
+    .token_ready            (token_ready),
+    .token_valid            (token_valid),
+    .token_repeat           (token_repeat),
+    .scale_pop              (scale_pop),
+    .scale_valid            (scale_valid),
+    .port_scale_pop         (port_scale_pop),
+    .port_scale_valid       (port_scale_valid[SCALE_PORT]),
+    .lane_idle              (lane_idle)
 );
 
 bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (
