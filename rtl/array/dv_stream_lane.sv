@@ -15,9 +15,10 @@ module dv_stream_lane
     localparam int unsigned PORTS = SECOND ? 2 : 1,
     localparam int unsigned SCALE_PORT = PORTS - 1,
     localparam int unsigned TILE_PTR_W = $clog2(TILE_DEPTH),
-    // A repeat is only ever the first scale word of a tile, so one token
-    // per queued tile covers the repeats. The walker waits for room, which
-    // happens only when it runs a full queue ahead of the unpacker.
+    // A repeat can only be the first scale word of a tile, so at most one
+    // repeat token waits per queued tile, and reads wait on SCALE_DEPTH. The
+    // walker stops for room, which it needs only with eight scale words
+    // queued ahead of the unpacker.
     localparam int unsigned TOKEN_DEPTH = TILE_DEPTH,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
