@@ -27,6 +27,7 @@ endef
 
 $(eval $(call array_test,array_gemm_mxint8,gemm_mxint8,11))
 $(eval $(call array_test,array_gemm_formats,gemm_formats,12))
+$(eval $(call array_test,array_scale_rewrite,scale_rewrite,46))
 $(eval $(call array_test,array_k_tail,gemm_k_tail_e2m1_e5m2,13))
 $(eval $(call array_test,array_contention,gemm_contention,19))
 $(eval $(call array_test,array_drain_order,drain_port_order,37))

@@ -143,6 +143,41 @@ async def gemm_formats(dut):
 
 
 @cocotb.test()
+async def scale_rewrite(dut):
+    """A GEMM and a CONV each issued twice on the same addresses, with new
+    operands and scales written in place between the two runs. A lane must
+    read its first scale word again at every descriptor start."""
+    rows, cols = dims(dut)
+    engine = Engine(dut, rows, cols)
+    await engine.start(seed=SEED + 30)
+    rng = np.random.default_rng(SEED + 30)
+    start = 0
+    index = 0
+    for kind in ("GEMM", "CONV"):
+        # Draw the scales of the two runs from ranges that do not meet
+        for run, (scale_lo, scale_hi) in enumerate(((118, 136), (100, 117))):
+            alloc = Allocator(start)
+            if kind == "GEMM":
+                case = GemmCase(fm.FMT_E4M3, fm.FMT_E4M3, rows, cols, 64)
+                place_gemm(engine.spm, case, alloc, rng, scale_lo=scale_lo, scale_hi=scale_hi)
+                gemm = case
+                expected = expected_c(engine.spm, case)
+            else:
+                case = ConvCase(fm.FMT_E4M3, fm.FMT_E4M3, 64, 4, 4, cols, 3, 3, 1, 1)
+                gemm = place_conv(engine.spm, case, alloc, rng, scale_lo=scale_lo, scale_hi=scale_hi)
+                expected = expected_from_codes(gemm)
+            dut._log.info("scale_rewrite: %s run %d, scales %d to %d", kind, run + 1, scale_lo, scale_hi - 1)
+            await engine.issue(index, case.descriptor())
+            await engine.wait_done(index + 1, 40000)
+            assert not engine.done[index][1], f"{kind} run {run + 1}: done reported an error"
+            await engine.wait_idle(200)
+            check_c(dut, engine.spm, gemm, expected, f"{kind} run {run + 1} after the scales were rewritten"
+                    if run else f"{kind} run {run + 1}")
+            index += 1
+        start = alloc.next
+
+
+@cocotb.test()
 async def gemm_contention(dut):
     """E4M3 against E2M3 with ready dropped on 60% of cycles and late reads."""
     rows, cols = dims(dut)
