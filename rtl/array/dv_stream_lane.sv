@@ -291,9 +291,9 @@ module dv_stream_lane
       (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_step && (scale_left_next <= 0)));
   assign scale_take = port_scale_take[SCALE_PORT];
 
-  // Take the next scale word from the held one when it is the kept word.
-  // The first word of a tile that starts a descriptor is always read, since
-  // another queue may have rewritten it since the last descriptor.
+  // Repeat the held word when the next scale word is the kept one. The first
+  // word of a descriptor is always read, because another queue may have
+  // rewritten it after the last descriptor.
   assign kept_match = kept_valid_q && (scale_word_now == kept_word_q) && (scale_started_q || scale_tile.scale_keep);
   assign scale_repeat = scale_req_want && kept_match;
   assign scale_read_want = scale_req_want && !kept_match;
