@@ -28,6 +28,10 @@ bind dv_array dv_array_checker #(
     .spm_array_drain_ready        (spm_writer_ready),
     .array_spm_drain_req          (writer_spm_req),
     .drain_pending                (u_drain.pending_q),
+    .drain_row_read               (u_drain.row_read),
+    .drain_row                    (drain_row),
+    .drain_grid_read              (drain_grid_read),
+    .drain_tile_drained           (drain_tile_drained),
     .writer_outstanding           (u_writer.outstanding),
     .writer_head_committed        (u_writer.spm_reached && u_writer.mem_reached),
     .writer_retire_valid          (u_writer.retire_valid),
@@ -59,7 +63,22 @@ bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
     .data_pop               (data_pop),
     .data_valid             (data_valid),
     .index_pop              (index_pop),
-    .index_valid            (index_valid)
+    .index_valid            (index_valid),
+    .scale_tile_valid       (scale_tile_valid),
+    .scale_tile_keep        (scale_tile.scale_keep),
+    .scale_started          (scale_started_q),
+    .scale_word_now         (scale_word_now),
+    .scale_take             (scale_take),
+    .scale_repeat           (scale_repeat),
+    .scale_step             (scale_step),
+    .token_ready            (token_ready),
+    .token_valid            (token_valid),
+    .token_repeat           (token_repeat),
+    .scale_pop              (scale_pop),
+    .scale_valid            (scale_valid),
+    .port_scale_pop         (port_scale_pop),
+    .port_scale_valid       (port_scale_valid[SCALE_PORT]),
+    .lane_idle              (lane_idle)
 );
 
 bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (
