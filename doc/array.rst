@@ -644,37 +644,33 @@ outputs (32 tiles), so that every tile's drain, and with ``acc=load`` its
 reload, meets the operand lanes in the banks. A rows are at their natural
 pitch, 1 KiB at K = 1,024 and 512 bytes at K = 512, and every result is
 checked against the model's dense GEMM on the decompressed B. The E4M3
-runs are in ``make test-array_sparse_rate`` (150 s of CPU) and the MXINT8
-runs in ``make test-array_sparse_rate_mxint8`` (172 s of CPU).
+runs are in ``make test-array_sparse_rate`` (172 s of CPU) and the MXINT8
+runs in ``make test-array_sparse_rate_mxint8`` (169 s of CPU).
 
 =============== ====== ======== ====== ====== ======= ========= ============
 Format pair     K      K-steps  acc    Model  Busy    Cycles,   Requirement
                        per tile                       issue to
                                                       done
 =============== ====== ======== ====== ====== ======= ========= ============
-E4M3 x E4M3     1,024  32       zero   Banks  90.4%   1,202     At least 90%
-E4M3 x E4M3     1,024  32       load   Banks  88.2%   1,239     At least 90%
-E4M3 x E4M3     512    16       zero   Banks  62.2%   888       None
-E4M3 x E4M3     512    16       load   Banks  54.3%   1,023     None
-E4M3 x E4M3     512    16       zero   Ideal  62.3%   878       None
-E4M3 x E4M3     512    16       load   Ideal  62.3%   888       None
+E4M3 x E4M3     1,024  32       zero   Banks  90.7%   1,198     At least 90%
+E4M3 x E4M3     1,024  32       load   Banks  88.1%   1,240     At least 90%
+E4M3 x E4M3     512    16       zero   Banks  72.7%   769       None
+E4M3 x E4M3     512    16       load   Banks  54.3%   1,022     None
+E4M3 x E4M3     512    16       zero   Ideal  79.1%   703       None
+E4M3 x E4M3     512    16       load   Ideal  73.4%   764       None
 MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,160     At least 95%
 MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,174     At least 95%
 =============== ====== ======== ====== ====== ======= ========= ============
 
 The E4M3 GEMM at K = 1,024 meets its requirement with ``acc=zero`` and
-misses it with ``acc=load``. Without joined reads the bank model gave 89.0%
-and 88.1%, since only a few of the A lanes' scale reads meet on one word
-(19 and 20 joined reads in the two runs). In runs made by hand outside the
-regression, without joined reads, the same GEMM was 100% busy in both modes
-against the ideal model and 90.6% busy against the bank model with only the
-operand lanes in the banks. So most of the loss comes from operand lanes
-that meet in the banks over 32 tiles, and the reload and drain in the banks
-cost the rest. Their requests waited 1.5 to 1.8 cycles for a grant on
-average and at most 16, and 4 of the 1,536 requests of both runs were
-granted aged. At K = 512 a tile of 16 K-steps is shorter than the 28 of
-full rate, so the ideal model gives 62.3% in both modes. With the banks
-``acc=zero`` stays at 62.2% and ``acc=load`` falls to 54.3%, because the
+misses it with ``acc=load``. Without joined reads (``SPM_JOINS=0``, run by
+hand) the bank model gave 89.7% and 88.4%, since few of the A lanes' scale
+reads meet on one word (21 and 11 joined reads in the two runs with joins).
+The reload and drain requests waited 1.5 to 1.9 cycles for a grant on
+average and at most 16, and 5 of the 1,536 requests of both runs were
+granted aged. At K = 512 a tile of 16 K-steps is shorter than the 26 or 28
+of full rate, so the ideal model gives 79.1% with ``acc=zero`` and 73.4%
+with ``acc=load``. With the banks they fall to 72.7% and 54.3%, because the
 reload and the drain then make two requests for every row of a 16-cycle
 tile.
 
@@ -690,42 +686,49 @@ the model. Without joined reads in the bank model the same CONV is about
 cycles.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
-28-step rule applies. A DWCONV tile has one K-step per tap, and every tap
-costs each lane two scratchpad reads (the word of the pixel or tap and its
-scale word). An A lane makes them on its two ports, but the one B lane that
-reads the tap's weights has a single port, so DWCONV is bound by that port
-at one tap every two cycles. The 9-step tiles of a 3x3 DWCONV are also
-bound by the drain. The cases below must keep the array at least as busy
-as their requirement.
+28-step rule applies. A DWCONV tile has one K-step per tap. At every tap
+each lane reads the word that holds its pixel's or tap's channels, and a
+scale word only when the tap's scales lie in another word than those of the
+lane's last tap (see `Lane ports`_). One B lane reads the tap's weights for
+all 8 columns through its single port. The 9-step tiles of a 3x3 DWCONV are
+bound by the drain, which takes 16 cycles a tile. The cases below must keep
+the array at least as busy as their requirement.
 
-Every A lane reads its own pixel's scale word at every tap on its second
-port. With packed input scales (``ifm_scale_pitch`` of ``ceil(C / 32)``,
-the layout that a QUANT of the activations writes) the 16 lanes of a stripe
-ask one bank for one or two words, which the bank serves as joined reads.
-The testbench measured E4M3 convolutions of an 8 by 8 input with stride 1,
-16 output channels for CONV, and packed input scales, against the
-scratchpad model above and against the 32-bank model with and without
-joined reads. Busy counts as in `array rate`_, and MACs per cycle run from
-issue to done:
+Every A lane reads its pixel's scale words on its second port. With packed
+input scales (``ifm_scale_pitch`` of ``ceil(C / 32)``, the layout that a
+QUANT of the activations writes) the taps of one kernel row fall on
+neighbouring pixels, whose scales mostly share a word, and where the 16
+lanes of a stripe read a new word in the same cycle they ask one bank for
+one or two words, which the bank serves as joined reads. With one 32-byte
+word of scales a pixel (``ifm_scale_pitch`` of 32) every tap reads a word of
+its own. The scales of a weight row's taps lie side by side, so a B lane of
+a CONV reads a new scale word about once every ``32 / ceil(C / 32)`` taps.
+The testbench
+measured E4M3 convolutions of an 8 by 8 input with stride 1, 16 output
+channels for CONV, and packed input scales, against the scratchpad model
+above and against the 32-bank model with and without joined reads. Busy
+counts as in `array rate`_, and MACs per cycle run from issue to done:
 
 ============ ==== ======== ================ ====== ======== ============
 Case         C    K-steps  Model            Busy   MACs per Requirement
                   per tile                         cycle
 ============ ==== ======== ================ ====== ======== ============
-CONV 3x3     64   36       Ideal            100%   1,536    100%
-CONV 3x3     64   36       Banks, joins     93.8%  1,442    100%
-CONV 3x3     64   36       Banks, no joins  36.0%  645      100%
-DWCONV 3x3   16   9        Ideal            36.7%  31       37%
-DWCONV 3x3   64   9        Banks, joins     35.1%  40       37%
-DWCONV 3x3   64   9        Banks, no joins  9.6%   12       37%
-DWCONV 7x7   16   49       Ideal            44.7%  52       45%
-DWCONV 7x7   64   49       Banks, joins     43.0%  54       45%
-DWCONV 7x7   64   49       Banks, no joins  12.3%  16       45%
+CONV 3x3     64   36       Ideal            100%   1,544    100%
+CONV 3x3     64   36       Banks, joins     100%   1,524    100%
+CONV 3x3     64   36       Banks, no joins  99.7%  1,497    100%
+DWCONV 3x3   16   9        Ideal            56.7%  41       37%
+DWCONV 3x3   64   9        Banks, joins     53.8%  58       37%
+DWCONV 3x3   64   9        Banks, no joins  38.9%  44       37%
+DWCONV 7x7   16   49       Ideal            79.4%  85       45%
+DWCONV 7x7   64   49       Banks, joins     68.2%  84       45%
+DWCONV 7x7   64   49       Banks, no joins  58.4%  72       45%
 ============ ==== ======== ================ ====== ======== ============
 
 The DWCONV requirements are stated in whole percent and are judged at that
-precision. Against the bank model with joined reads, all three cases miss
-their requirements (``make test-array_conv_bank_rate``). The runs against
+precision. Against the bank model with joined reads all three cases meet
+their requirements (``make test-array_conv_bank_rate``). Without joined
+reads (``SPM_JOINS=0``, run by hand) the CONV misses full rate by one cycle
+(288 K-steps in 289 cycles). The runs against
 the ideal model are in ``make test-array_conv_rate``.
 
 Transposed BF16 operands keep the BF16 rate. The testbench ran a BF16 GEMM

@@ -881,3 +881,43 @@ apart from the RTL.
      - ``softmax_rowscale_place`` (four placements), ``make rowscale-sweep``
        (all 1,024, outside CI)
      - Runs
+   * - 60
+     - A 3x3 E4M3 CONV with C = 64 and packed input scales was 0.932 busy at
+       the top level against full rate, 0.857 with one scale word a pixel,
+       and the 7x7 DWCONV 0.429 against 45%. Every lane read its scale word
+       again at every kernel tap, the B lanes of neighbouring columns read
+       the same scale word on ports that do not join, and one late lane
+       stalls the array.
+     - High
+     - Each lane keeps its last scale word and takes it again without a
+       read when the next scale word has the same address within one
+       descriptor. The first scale word of a descriptor is always read.
+     - ``top_conv_rate_packed``, ``top_conv_rate_scale_word``,
+       ``top_dwconv7_rate_packed``, ``array_conv_bank_rate``,
+       ``array_scale_reuse``, ``array_scale_rewrite``,
+       ``top_scale_rewrite``, ``top_scale_layouts``, ``top_scale_abort``
+     - Runs
+   * - 61
+     - The 3x3 DWCONV with C = 64 was 0.353 busy against 37%. Its 9-step
+       tiles waited for the whole drain of the tile before them before
+       their last block, because a PE showed each finished tile at once
+       and a later one would have replaced a row still unread.
+     - High
+     - A PE keeps showing a finished tile until the drain has read its row,
+       and a later finished tile waits in the other buffer. Only a tile's
+       first block waits, for the drain of the tile two before it.
+     - ``top_dwconv3_rate_packed``, ``array_conv_bank_rate``,
+       ``array_pileup``, ``array_pileup_small``, ``array_pileup_dwconv``,
+       ``top_short_tiles_inference``, ``top_short_tiles_training``,
+       ``array_tile_sweep_1``, ``array_tile_sweep_2``
+     - Runs
+   * - 62
+     - A GEMM, CONV or DWCONV whose results range overlaps one of its own
+       scale ranges reads a kept scale word where a new read would return
+       a result the descriptor has just written.
+     - Low
+     - The Lane ports passage states that such a descriptor gives undefined
+       results.
+     - None, the outcome is undefined
+     - Not tested
+
