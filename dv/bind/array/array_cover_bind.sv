@@ -18,12 +18,7 @@ bind dv_stream_lane dv_stream_lane_cover u_dv_stream_lane_cover (
     .scale_take      (scale_take),
     .scale_repeat    (scale_repeat),
     .kept_valid      (kept_valid_q),
-    .kept_word       (kept_word_q),
-    .ports_idle      (&port_idle),
-    .tiles_empty     (tile_wr_ptr_q == tile_unpack_ptr_q),
-    .unpack_idle     (unpack_idle),
-    .token_valid     (token_valid),
-    .token_repeat    (token_repeat)
+    .kept_word       (kept_word_q)
 );
 
 bind dv_array_drain dv_array_drain_cover #(

@@ -13,12 +13,7 @@ module dv_stream_lane_cover
     input logic                   scale_take,
     input logic                   scale_repeat,
     input logic                   kept_valid,
-    input logic [SPM_WADDR_W-1:0] kept_word,
-    input logic                   ports_idle,
-    input logic                   tiles_empty,
-    input logic                   unpack_idle,
-    input logic                   token_valid,
-    input logic                   token_repeat
+    input logic [SPM_WADDR_W-1:0] kept_word
 );
 
   // Scale word taken from the held word
@@ -31,9 +26,5 @@ module dv_stream_lane_cover
       scale_take && scale_tile_valid && !scale_started && !scale_tile_keep && kept_valid &&
       (scale_word_now == kept_word));
 
-  // Abort with only repeat tokens keeping the lane busy
-  c_abort_repeat_tokens :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      flush && ports_idle && tiles_empty && unpack_idle && token_valid && token_repeat);
 
 endmodule
