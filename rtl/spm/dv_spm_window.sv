@@ -32,31 +32,32 @@ module dv_spm_window
   localparam int unsigned RETIRE_MAX = 3;
   localparam int unsigned MERGE_STAGES = 3;
 
-  dv_spm_req_t               slot_req_q      [       SLOTS];
-  logic        [ BANK_W-1:0] slot_bank_q     [       SLOTS];
-  logic        [  TAG_W-1:0] slot_tag_q      [       SLOTS];
-  logic        [  SLOTS-1:0] slot_blocked_q  [       SLOTS];
+  dv_spm_req_t               slot_req_q     [         SLOTS];
+  logic        [ BANK_W-1:0] slot_bank_q    [         SLOTS];
+  logic        [  TAG_W-1:0] slot_tag_q     [         SLOTS];
+  logic        [  SLOTS-1:0] slot_blocked_q [         SLOTS];
   logic        [  SLOTS-1:0] push_blocked;
   logic        [ BANK_W-1:0] push_bank;
-  logic        [  AGE_W-1:0] slot_age_q      [       SLOTS];
+  logic        [  AGE_W-1:0] slot_age_q     [         SLOTS];
   logic        [  SLOTS-1:0] slot_valid_q;
   logic        [  SLOTS-1:0] slot_write_q;
   logic        [  SLOTS-1:0] slot_partial_q;
   logic        [  SLOTS-1:0] slot_eligible;
   logic        [  SLOTS-1:0] slot_grant;
   logic        [  SLOTS-1:0] slot_push;
-  logic        [  SLOTS-1:0] select_q        [       BANKS];
+  logic        [  SLOTS-1:0] select_q       [         BANKS];
   logic        [   TAGS-1:0] tag_write_q;
   logic        [   TAGS-1:0] tag_done_q;
-  logic        [   TAGS-1:0] tag_full_q;
-  logic        [   TAGS-1:0] tag_merge_q     [MERGE_STAGES];
-  logic        [   TAGS-1:0] tag_full_grant;
-  logic        [   TAGS-1:0] tag_merge_grant;
+  logic        [  SLOTS-1:0] slot_full_q;
+  logic        [  SLOTS-1:0] slot_merge_q;
+  logic        [   TAGS-1:0] tag_full;
+  logic        [   TAGS-1:0] tag_merged;
+  logic        [   TAGS-1:0] tag_merge_q    [MERGE_STAGES-1];
   logic        [   TAGS-1:0] tag_ready;
   logic        [   TAGS-1:0] tag_retire;
   logic        [  TAG_W-1:0] tag_alloc_q;
   logic        [   TAGS-1:0] retire_head_q;
-  logic        [   TAGS-1:0] retire_at       [RETIRE_MAX+1];
+  logic        [   TAGS-1:0] retire_at      [  RETIRE_MAX+1];
   logic        [COUNT_W-1:0] tag_count_q;
   logic                      open_q;
   logic                      push;
@@ -165,16 +166,30 @@ module dv_spm_window
     end
   end
 
-  // Mark the tags granted this cycle: reads and full writes are done after
-  // one cycle, merges after three
+  // Mark the tags granted in the last cycle: reads and full writes are done
+  // after one cycle, merges after three. The granted slots are registered
+  // and their tags decoded a cycle later, which keeps the decode off the
+  // path from the bank arbiters. A granted slot keeps its tag through that
+  // cycle, because a push into it is written at the end of the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_full_q  <= '0;
+      slot_merge_q <= '0;
+    end else begin
+      slot_full_q  <= slot_grant & ~slot_partial_q;
+      slot_merge_q <= slot_grant & slot_partial_q;
+    end
+  end
+
   always_comb begin
-    tag_full_grant  = '0;
-    tag_merge_grant = '0;
+    tag_full   = '0;
+    tag_merged = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_grant[s] && slot_partial_q[s]) begin
-        tag_merge_grant[slot_tag_q[s]] = 1'b1;
-      end else if (slot_grant[s]) begin
-        tag_full_grant[slot_tag_q[s]] = 1'b1;
+      if (slot_full_q[s]) begin
+        tag_full[slot_tag_q[s]] = 1'b1;
+      end
+      if (slot_merge_q[s]) begin
+        tag_merged[slot_tag_q[s]] = 1'b1;
       end
     end
   end
@@ -182,7 +197,7 @@ module dv_spm_window
   // Retire tags in request order, up to three a cycle. A write is retired
   // in the cycle before its SRAM write, so that wdone counts it in the cycle
   // of the write at the earliest.
-  assign tag_ready = tag_done_q | tag_full_q | tag_merge_q[MERGE_STAGES-1];
+  assign tag_ready = tag_done_q | tag_full | tag_merge_q[MERGE_STAGES-2];
 
   // The oldest tag in flight is kept one-hot, so that the tags after it
   // are wires and no adder or wide select sits on the retire path
@@ -211,15 +226,13 @@ module dv_spm_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_done_q <= '0;
-      tag_full_q <= '0;
-      for (int i = 0; i < MERGE_STAGES; i++) begin
+      for (int i = 0; i < MERGE_STAGES - 1; i++) begin
         tag_merge_q[i] <= '0;
       end
     end else begin
       tag_done_q <= tag_ready & ~tag_retire;
-      tag_full_q <= tag_full_grant;
-      tag_merge_q[0] <= tag_merge_grant;
-      for (int i = 1; i < MERGE_STAGES; i++) begin
+      tag_merge_q[0] <= tag_merged;
+      for (int i = 1; i < MERGE_STAGES - 1; i++) begin
         tag_merge_q[i] <= tag_merge_q[i-1];
       end
     end
