@@ -34,7 +34,7 @@ module dv_spm_window
 
   dv_spm_req_t               slot_req_q     [         SLOTS];
   logic        [ BANK_W-1:0] slot_bank_q    [         SLOTS];
-  logic        [  TAG_W-1:0] slot_tag_q     [         SLOTS];
+  logic        [   TAGS-1:0] slot_tag_q     [         SLOTS];
   logic        [  SLOTS-1:0] slot_blocked_q [         SLOTS];
   logic        [  SLOTS-1:0] push_blocked;
   logic        [ BANK_W-1:0] push_bank;
@@ -170,7 +170,8 @@ module dv_spm_window
   // after one cycle, merges after three. The granted slots are registered
   // and their tags decoded a cycle later, which keeps the decode off the
   // path from the bank arbiters. A granted slot keeps its tag through that
-  // cycle, because a push into it is written at the end of the cycle.
+  // cycle, because a push into it is written at the end of the cycle. Slot
+  // tags are held one-hot, so that the retire path sees only an AND-OR.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_full_q  <= '0;
@@ -185,12 +186,8 @@ module dv_spm_window
     tag_full   = '0;
     tag_merged = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_full_q[s]) begin
-        tag_full[slot_tag_q[s]] = 1'b1;
-      end
-      if (slot_merge_q[s]) begin
-        tag_merged[slot_tag_q[s]] = 1'b1;
-      end
+      tag_full   = tag_full | (slot_tag_q[s] & {TAGS{slot_full_q[s]}});
+      tag_merged = tag_merged | (slot_tag_q[s] & {TAGS{slot_merge_q[s]}});
     end
   end
 
@@ -250,7 +247,7 @@ module dv_spm_window
       if (slot_push[s]) begin
         slot_req_q[s] <= port_spm_req;
         slot_bank_q[s] <= push_bank;
-        slot_tag_q[s] <= tag_alloc_q;
+        slot_tag_q[s] <= TAGS'(1) << tag_alloc_q;
         slot_write_q[s] <= port_spm_req.write;
         slot_partial_q[s] <= port_spm_req.write && (port_spm_req.mask != '1);
       end

@@ -25,7 +25,7 @@ module dv_spm_window_checker
     input logic        [  SLOTS-1:0] slot_eligible,
     input logic        [  SLOTS-1:0] slot_grant,
     input logic        [  SLOTS-1:0] slot_push,
-    input logic        [  TAG_W-1:0] slot_tag_q       [SLOTS],
+    input logic        [   TAGS-1:0] slot_tag_q       [SLOTS],
     input logic        [ BANK_W-1:0] slot_bank_q      [SLOTS],
     input logic        [   TAGS-1:0] tag_retire,
     input logic        [   TAGS-1:0] retire_head_q,
@@ -39,6 +39,7 @@ module dv_spm_window_checker
   logic push;
   logic [TAG_W-1:0] tag_retire_q;
   logic [SLOT_COUNT_W-1:0] slot_count;
+  logic [TAG_W-1:0] slot_tag_index[SLOTS];
   logic [TAG_W-1:0] slot_rank[SLOTS];
   logic [SLOTS-1:0] eligible_by_tags;
   logic [SEQ_W-1:0] reads_in_q;
@@ -114,10 +115,29 @@ module dv_spm_window_checker
   a_retire_head_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(retire_head_q));
 
+  // Number each slot's tag, which the window also keeps one-hot
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_tag_index[s] = '0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (slot_tag_q[s][t]) begin
+          slot_tag_index[s] = TAG_W'(t);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_tag
+    a_slot_tag_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[s] |-> $onehot(
+        slot_tag_q[s]
+    ));
+  end
+
   // Rank each waiting slot by its tag, 0 for the oldest request in flight
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_rank[s] = slot_tag_q[s] - tag_retire_q;
+      slot_rank[s] = slot_tag_index[s] - tag_retire_q;
     end
   end
 
