@@ -921,3 +921,17 @@ apart from the RTL.
      - None, the outcome is undefined
      - Not tested
 
+   * - 63
+     - The joined reads of the second A ports put a path from another
+       port's queue head through its bank's grant and the join into the
+       queue count that missed 2.5 ns by 2.8 ps in the full-size synthesis.
+     - Medium
+     - The join takes each bank's operand pick, which does not wait for the
+       bank's class choice, and gates it with the bank's open bit last. The
+       queue count picks between two values prepared ahead, the round-robin
+       arbiters find their winner by a prefix OR, and the write window
+       decodes a granted slot's tag one cycle after the grant. Arbitration
+       and every port cycle are unchanged.
+     - ``make synth`` (the join path +282.9 ps), ``spm_join``,
+       ``make formal``, the scratchpad and DMA tests
+     - Runs
