@@ -679,8 +679,8 @@ floating-point pairs. The testbench ran the CONV of the speedup requirement
 in `Sparsity`_ (3x3 E4M3, C = 128, 16 by 16 output pixels, stride 1, pad 1,
 ``c_out`` of 64, input scales packed at 4 bytes a pixel) dense and sparse on
 the same input and decompressed weights, against the 32-bank model
-(``make test-array_sparse_conv_speedup``). It took 9,317 cycles from issue
-to done dense and 5,615 sparse, 1.66 times as fast, and both results match
+(``make test-array_sparse_conv_speedup``). It took 9,313 cycles from issue
+to done dense and 5,121 sparse, 1.82 times as fast, and both results match
 the model. Without joined reads in the bank model the same CONV is about
 1.1 times as fast, because its packed scales then cost a tap about 16
 cycles.

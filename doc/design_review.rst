@@ -708,10 +708,9 @@ rows after them are faults found while the feature was built.
        were still to issue after the last K-step.
      - Medium
      - The DMA read ports age each request from its acceptance and after 4
-       cycles, so the stores keep pace with the array. The job now takes
-       19,355 cycles and still misses its limit, by the idle cycles
-       between sparse K-steps (see the known issues in the README).
-     - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
+       cycles, so the stores keep pace with the array. With the kept scale
+       words of row 60 the job takes 19,061 cycles and meets its limit.
+     - ``top_perf_sparse``, ``spm_reduced``,
        ``spm_eight_banks``, ``spm_full``, the arbitration proofs
      - Runs
 
@@ -758,14 +757,14 @@ apart from the RTL.
        had been measured against a scratchpad model without banks.
      - Medium
      - Joined reads: a read of a granted word on the second A ports is
-       served by the grant (Scratchpad, Arbitration). The CONV now runs at
-       0.932 and the DWCONVs at 0.429 and 0.351 at the top level, still
-       short of their figures (see the known issues in the README).
+       served by the grant (Scratchpad, Arbitration). That gave 0.932 for
+       the CONV and 0.429 and 0.351 for the DWCONVs at the top level, and
+       rows 60 and 61 mend the rest.
      - ``top_conv_rate_packed``, ``top_dwconv7_rate_packed``,
        ``top_dwconv3_rate_packed``, ``array_conv_bank_rate``,
        ``array_sparse_conv_speedup``, ``spm_join``, the scratchpad
        checker's join assertions
-     - Runs; the rate tests are listed known issues
+     - Runs
    * - 49
      - Reset asserted for 1 to 4 cycles with R beats and B responses
        outstanding: ``m_axi_rready`` and ``m_axi_bready`` are 1 from the
