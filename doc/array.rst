@@ -681,9 +681,8 @@ in `Sparsity`_ (3x3 E4M3, C = 128, 16 by 16 output pixels, stride 1, pad 1,
 the same input and decompressed weights, against the 32-bank model
 (``make test-array_sparse_conv_speedup``). It took 9,313 cycles from issue
 to done dense and 5,121 sparse, 1.82 times as fast, and both results match
-the model. Without joined reads in the bank model the same CONV is about
-1.1 times as fast, because its packed scales then cost a tap about 16
-cycles.
+the model. Without joined reads in the bank model (``SPM_JOINS=0``, run by
+hand) the same CONV took 9,319 and 5,874 cycles, 1.59 times as fast.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
 28-step rule applies. A DWCONV tile has one K-step per tap. At every tap
