@@ -70,6 +70,16 @@ reads until its FIFO is full. A B lane reads its words and scales through
 its one port, with a FIFO of 12 words, and for a sparse descriptor also its
 index words, with a FIFO of 4.
 
+A lane keeps the address of the last scale word it took and a copy of that
+word. When the next scale word it needs has the same address, the lane
+takes the copy and makes no read. Consecutive taps of a convolution lane
+mostly need the same word, because the scales of neighbouring pixels and of
+a weight row's taps are stored next to each other. The first scale word of
+a descriptor is always read, so a scale byte that another queue rewrites
+between two descriptors is seen by the later one. Within a descriptor the
+kept copy is used, so a GEMM, CONV or DWCONV whose results range overlaps
+one of its own scale ranges gives undefined results.
+
 Sparse operands
 ~~~~~~~~~~~~~~~
 
@@ -547,12 +557,16 @@ Each lane reads the scales of its later tiles only in cycles in which the
 port that carries its scales has no data read to make, so that the first
 data words of a job are not queued behind them.
 
-A PE shows one finished tile at a time, so a tile's last block starts only
-after every row of the tile before it has been read by the drain. The drain
-reads one row of 8 results per cycle, so a tile drains in 16 cycles once its
-last row is final. With ``acc=load`` the reload port writes the partial sums
-of the tile after next into each row as soon as the drain has read that row,
-so the reload does not add to the drain time.
+Each PE accumulates a tile in one of its two buffers and shows one finished
+tile to the drain at a time. A tile that finishes while the PE still shows an
+unread tile waits in the other buffer, and the PE shows it one cycle after
+the drain has read the older tile's row. A tile's first block therefore
+starts only after the drain has read every row of the tile two before it,
+which frees that tile's buffer, while its last block does not wait for the
+drain. The drain reads one row of 8 results per cycle, so a tile drains in
+16 cycles once its last row is final. With ``acc=load`` the reload port
+writes the partial sums of the tile after next into each row as soon as the
+drain has read that row, so the reload does not add to the drain time.
 
 The reload and the drain each have two scratchpad ports in the engine
 class. Each sends a tile's rows in row order, one row per cycle, to its
@@ -567,9 +581,9 @@ reads the same bytes waits for the earlier one to retire (see
 `Retirement and footprints`_), so the order between the two ports does
 not change a result.
 
-A tile therefore keeps the
-array at full rate when it has at least 28 K-steps, in both ``acc`` modes.
-That is K of at least 128 for MXINT8, 448 for two MX floating-point formats
+A tile therefore keeps the array at full rate when it has at least 28
+K-steps, in both ``acc`` modes, and with ``acc=zero`` from 26. At 28 K-steps
+that is K of at least 128 for MXINT8, 448 for two MX floating-point formats
 and 896 for E2M1 against E2M1. Shorter tiles leave bubbles between tiles.
 
 The engine's testbench measured these figures against a scratchpad model
@@ -595,9 +609,11 @@ cycles
 
 Busy cycles are the K-steps that enter the array between its first and
 last K-step, divided by the cycles between them. A sweep of E4M3 GEMMs of
-eight tiles measured 90% busy at 24 K-steps per tile, 97% at 26 and 100%
-from 28, with ``acc=zero`` and with ``acc=load``, and 16 cycles for every
-tile's drain.
+eight tiles measured 98.5% busy at 24 K-steps per tile and 100% from 26
+with ``acc=zero``, 95.5% at 24, 98.6% at 26 and 100% from 28 with
+``acc=load``, and 16 cycles for every tile's drain. With ``acc=load`` the
+reload of the tile after next waits for the drain of each row, which holds
+back the shorter tiles.
 
 A sparse K-step also takes one cycle, so a sparse MX floating-point GEMM
 covers one block per cycle and a sparse MXINT8 GEMM one block every four.
@@ -628,37 +644,33 @@ outputs (32 tiles), so that every tile's drain, and with ``acc=load`` its
 reload, meets the operand lanes in the banks. A rows are at their natural
 pitch, 1 KiB at K = 1,024 and 512 bytes at K = 512, and every result is
 checked against the model's dense GEMM on the decompressed B. The E4M3
-runs are in ``make test-array_sparse_rate`` (150 s of CPU) and the MXINT8
-runs in ``make test-array_sparse_rate_mxint8`` (172 s of CPU).
+runs are in ``make test-array_sparse_rate`` (172 s of CPU) and the MXINT8
+runs in ``make test-array_sparse_rate_mxint8`` (169 s of CPU).
 
 =============== ====== ======== ====== ====== ======= ========= ============
 Format pair     K      K-steps  acc    Model  Busy    Cycles,   Requirement
                        per tile                       issue to
                                                       done
 =============== ====== ======== ====== ====== ======= ========= ============
-E4M3 x E4M3     1,024  32       zero   Banks  90.4%   1,202     At least 90%
-E4M3 x E4M3     1,024  32       load   Banks  88.2%   1,239     At least 90%
-E4M3 x E4M3     512    16       zero   Banks  62.2%   888       None
-E4M3 x E4M3     512    16       load   Banks  54.3%   1,023     None
-E4M3 x E4M3     512    16       zero   Ideal  62.3%   878       None
-E4M3 x E4M3     512    16       load   Ideal  62.3%   888       None
+E4M3 x E4M3     1,024  32       zero   Banks  90.7%   1,198     At least 90%
+E4M3 x E4M3     1,024  32       load   Banks  88.1%   1,240     At least 90%
+E4M3 x E4M3     512    16       zero   Banks  72.7%   769       None
+E4M3 x E4M3     512    16       load   Banks  54.3%   1,022     None
+E4M3 x E4M3     512    16       zero   Ideal  79.1%   703       None
+E4M3 x E4M3     512    16       load   Ideal  73.4%   764       None
 MXINT8 x MXINT8 1,024  128      zero   Banks  100%    4,160     At least 95%
 MXINT8 x MXINT8 1,024  128      load   Banks  100%    4,174     At least 95%
 =============== ====== ======== ====== ====== ======= ========= ============
 
 The E4M3 GEMM at K = 1,024 meets its requirement with ``acc=zero`` and
-misses it with ``acc=load``. Without joined reads the bank model gave 89.0%
-and 88.1%, since only a few of the A lanes' scale reads meet on one word
-(19 and 20 joined reads in the two runs). In runs made by hand outside the
-regression, without joined reads, the same GEMM was 100% busy in both modes
-against the ideal model and 90.6% busy against the bank model with only the
-operand lanes in the banks. So most of the loss comes from operand lanes
-that meet in the banks over 32 tiles, and the reload and drain in the banks
-cost the rest. Their requests waited 1.5 to 1.8 cycles for a grant on
-average and at most 16, and 4 of the 1,536 requests of both runs were
-granted aged. At K = 512 a tile of 16 K-steps is shorter than the 28 of
-full rate, so the ideal model gives 62.3% in both modes. With the banks
-``acc=zero`` stays at 62.2% and ``acc=load`` falls to 54.3%, because the
+misses it with ``acc=load``. Without joined reads (``SPM_JOINS=0``, run by
+hand) the bank model gave 89.7% and 88.4%, since few of the A lanes' scale
+reads meet on one word (21 and 11 joined reads in the two runs with joins).
+The reload and drain requests waited 1.5 to 1.9 cycles for a grant on
+average and at most 16, and 5 of the 1,536 requests of both runs were
+granted aged. At K = 512 a tile of 16 K-steps is shorter than the 26 or 28
+of full rate, so the ideal model gives 79.1% with ``acc=zero`` and 73.4%
+with ``acc=load``. With the banks they fall to 72.7% and 54.3%, because the
 reload and the drain then make two requests for every row of a 16-cycle
 tile.
 
@@ -667,49 +679,55 @@ floating-point pairs. The testbench ran the CONV of the speedup requirement
 in `Sparsity`_ (3x3 E4M3, C = 128, 16 by 16 output pixels, stride 1, pad 1,
 ``c_out`` of 64, input scales packed at 4 bytes a pixel) dense and sparse on
 the same input and decompressed weights, against the 32-bank model
-(``make test-array_sparse_conv_speedup``). It took 9,317 cycles from issue
-to done dense and 5,615 sparse, 1.66 times as fast, and both results match
-the model. Without joined reads in the bank model the same CONV is about
-1.1 times as fast, because its packed scales then cost a tap about 16
-cycles.
+(``make test-array_sparse_conv_speedup``). It took 9,313 cycles from issue
+to done dense and 5,121 sparse, 1.82 times as fast, and both results match
+the model. Without joined reads in the bank model (``SPM_JOINS=0``, run by
+hand) the same CONV took 9,319 and 5,874 cycles, 1.59 times as fast.
 
 A CONV tile has ``kernel_h * kernel_w * ceil(C / 32)`` blocks, and the same
-28-step rule applies. A DWCONV tile has one K-step per tap, and every tap
-costs each lane two scratchpad reads (the word of the pixel or tap and its
-scale word). An A lane makes them on its two ports, but the one B lane that
-reads the tap's weights has a single port, so DWCONV is bound by that port
-at one tap every two cycles. The 9-step tiles of a 3x3 DWCONV are also
-bound by the drain. The cases below must keep the array at least as busy
-as their requirement.
+28-step rule applies. A DWCONV tile has one K-step per tap. At every tap
+each lane reads the word that holds its pixel's or tap's channels, and a
+scale word only when the tap's scales lie in another word than those of the
+lane's last tap (see `Lane ports`_). One B lane reads the tap's weights for
+all 8 columns through its single port. The 9-step tiles of a 3x3 DWCONV are
+bound by the drain, which takes 16 cycles a tile. The cases below must keep
+the array at least as busy as their requirement.
 
-Every A lane reads its own pixel's scale word at every tap on its second
-port. With packed input scales (``ifm_scale_pitch`` of ``ceil(C / 32)``,
-the layout that a QUANT of the activations writes) the 16 lanes of a stripe
-ask one bank for one or two words, which the bank serves as joined reads.
-The testbench measured E4M3 convolutions of an 8 by 8 input with stride 1,
-16 output channels for CONV, and packed input scales, against the
-scratchpad model above and against the 32-bank model with and without
-joined reads. Busy counts as in `array rate`_, and MACs per cycle run from
-issue to done:
+Every A lane reads its pixel's scale words on its second port. With packed
+input scales (``ifm_scale_pitch`` of ``ceil(C / 32)``, the layout that a
+QUANT of the activations writes) the taps of one kernel row fall on
+neighbouring pixels, whose scales mostly share a word, and where the 16
+lanes of a stripe read a new word in the same cycle they ask one bank for
+one or two words, which the bank serves as joined reads. With one 32-byte
+word of scales a pixel (``ifm_scale_pitch`` of 32) every tap reads a word of
+its own. The scales of a weight row's taps lie side by side, so a B lane of
+a CONV reads a new scale word about once every ``32 / ceil(C / 32)`` taps.
+The testbench
+measured E4M3 convolutions of an 8 by 8 input with stride 1, 16 output
+channels for CONV, and packed input scales, against the scratchpad model
+above and against the 32-bank model with and without joined reads. Busy
+counts as in `array rate`_, and MACs per cycle run from issue to done:
 
 ============ ==== ======== ================ ====== ======== ============
 Case         C    K-steps  Model            Busy   MACs per Requirement
                   per tile                         cycle
 ============ ==== ======== ================ ====== ======== ============
-CONV 3x3     64   36       Ideal            100%   1,536    100%
-CONV 3x3     64   36       Banks, joins     93.8%  1,442    100%
-CONV 3x3     64   36       Banks, no joins  36.0%  645      100%
-DWCONV 3x3   16   9        Ideal            36.7%  31       37%
-DWCONV 3x3   64   9        Banks, joins     35.1%  40       37%
-DWCONV 3x3   64   9        Banks, no joins  9.6%   12       37%
-DWCONV 7x7   16   49       Ideal            44.7%  52       45%
-DWCONV 7x7   64   49       Banks, joins     43.0%  54       45%
-DWCONV 7x7   64   49       Banks, no joins  12.3%  16       45%
+CONV 3x3     64   36       Ideal            100%   1,544    100%
+CONV 3x3     64   36       Banks, joins     100%   1,524    100%
+CONV 3x3     64   36       Banks, no joins  99.7%  1,497    100%
+DWCONV 3x3   16   9        Ideal            56.7%  41       37%
+DWCONV 3x3   64   9        Banks, joins     53.8%  58       37%
+DWCONV 3x3   64   9        Banks, no joins  38.9%  44       37%
+DWCONV 7x7   16   49       Ideal            79.4%  85       45%
+DWCONV 7x7   64   49       Banks, joins     68.2%  84       45%
+DWCONV 7x7   64   49       Banks, no joins  58.4%  72       45%
 ============ ==== ======== ================ ====== ======== ============
 
 The DWCONV requirements are stated in whole percent and are judged at that
-precision. Against the bank model with joined reads, all three cases miss
-their requirements (``make test-array_conv_bank_rate``). The runs against
+precision. Against the bank model with joined reads all three cases meet
+their requirements (``make test-array_conv_bank_rate``). Without joined
+reads (``SPM_JOINS=0``, run by hand) the CONV misses full rate by one cycle
+(288 K-steps in 289 cycles). The runs against
 the ideal model are in ``make test-array_conv_rate``.
 
 Transposed BF16 operands keep the BF16 rate. The testbench ran a BF16 GEMM

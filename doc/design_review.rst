@@ -708,10 +708,9 @@ rows after them are faults found while the feature was built.
        were still to issue after the last K-step.
      - Medium
      - The DMA read ports age each request from its acceptance and after 4
-       cycles, so the stores keep pace with the array. The job now takes
-       19,355 cycles and still misses its limit, by the idle cycles
-       between sparse K-steps (see the known issues in the README).
-     - ``top_perf_sparse`` (a listed known failure), ``spm_reduced``,
+       cycles, so the stores keep pace with the array. With the kept scale
+       words of row 60 the job takes 19,061 cycles and meets its limit.
+     - ``top_perf_sparse``, ``spm_reduced``,
        ``spm_eight_banks``, ``spm_full``, the arbitration proofs
      - Runs
 
@@ -758,14 +757,14 @@ apart from the RTL.
        had been measured against a scratchpad model without banks.
      - Medium
      - Joined reads: a read of a granted word on the second A ports is
-       served by the grant (Scratchpad, Arbitration). The CONV now runs at
-       0.932 and the DWCONVs at 0.429 and 0.351 at the top level, still
-       short of their figures (see the known issues in the README).
+       served by the grant (Scratchpad, Arbitration). That gave 0.932 for
+       the CONV and 0.429 and 0.351 for the DWCONVs at the top level, and
+       rows 60 and 61 mend the rest.
      - ``top_conv_rate_packed``, ``top_dwconv7_rate_packed``,
        ``top_dwconv3_rate_packed``, ``array_conv_bank_rate``,
        ``array_sparse_conv_speedup``, ``spm_join``, the scratchpad
        checker's join assertions
-     - Runs; the rate tests are listed known issues
+     - Runs
    * - 49
      - Reset asserted for 1 to 4 cycles with R beats and B responses
        outstanding: ``m_axi_rready`` and ``m_axi_bready`` are 1 from the
@@ -880,4 +879,58 @@ apart from the RTL.
        placement of the statistics for its VEC.
      - ``softmax_rowscale_place`` (four placements), ``make rowscale-sweep``
        (all 1,024, outside CI)
+     - Runs
+   * - 60
+     - A 3x3 E4M3 CONV with C = 64 and packed input scales was 0.932 busy at
+       the top level against full rate, 0.857 with one scale word a pixel,
+       and the 7x7 DWCONV 0.429 against 45%. Every lane read its scale word
+       again at every kernel tap, the B lanes of neighbouring columns read
+       the same scale word on ports that do not join, and one late lane
+       stalls the array.
+     - High
+     - Each lane keeps its last scale word and takes it again without a
+       read when the next scale word has the same address within one
+       descriptor. The first scale word of a descriptor is always read.
+     - ``top_conv_rate_packed``, ``top_conv_rate_scale_word``,
+       ``top_dwconv7_rate_packed``, ``array_conv_bank_rate``,
+       ``array_scale_reuse``, ``array_scale_rewrite``,
+       ``top_scale_rewrite``, ``top_scale_layouts``, ``top_scale_abort``
+     - Runs
+   * - 61
+     - The 3x3 DWCONV with C = 64 was 0.353 busy against 37%. Its 9-step
+       tiles waited for the whole drain of the tile before them before
+       their last block, because a PE showed each finished tile at once
+       and a later one would have replaced a row still unread.
+     - High
+     - A PE keeps showing a finished tile until the drain has read its row,
+       and a later finished tile waits in the other buffer. Only a tile's
+       first block waits, for the drain of the tile two before it.
+     - ``top_dwconv3_rate_packed``, ``array_conv_bank_rate``,
+       ``array_pileup``, ``array_pileup_small``, ``array_pileup_dwconv``,
+       ``top_short_tiles_inference``, ``top_short_tiles_training``,
+       ``array_tile_sweep_1``, ``array_tile_sweep_2``
+     - Runs
+   * - 62
+     - A GEMM, CONV or DWCONV whose results range overlaps one of its own
+       scale ranges reads a kept scale word where a new read would return
+       a result the descriptor has just written.
+     - Low
+     - The Lane ports passage states that such a descriptor gives undefined
+       results.
+     - None, the outcome is undefined
+     - Not tested
+
+   * - 63
+     - The joined reads of the second A ports put a path from another
+       port's queue head through its bank's grant and the join into the
+       queue count that missed 2.5 ns by 2.8 ps in the full-size synthesis.
+     - Medium
+     - The join takes each bank's operand pick, which does not wait for the
+       bank's class choice, and gates it with the bank's open bit last. The
+       queue count picks between two values prepared ahead, the round-robin
+       arbiters find their winner by a prefix OR, and the write window
+       decodes a granted slot's tag one cycle after the grant. Arbitration
+       and every port cycle are unchanged.
+     - ``make synth`` (the join path +282.9 ps), ``spm_join``,
+       ``make formal``, the scratchpad and DMA tests
      - Runs
