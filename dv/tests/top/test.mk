@@ -249,3 +249,10 @@ $(eval $(call top_module_test,top_scale_abort,scale_abort,323,0,test_top_scale_w
 $(eval $(call top_module_test,top_short_tiles_inference,short_tiles,324,0,test_top_scale_words))
 $(eval $(call top_module_test,top_short_tiles_training,short_tiles,325,1,test_top_scale_words))
 top_scale_layouts_TIMEOUT := 900
+
+# Step fields switching at every descriptor and tile, back to back, in test_top_step_switch.py
+$(eval $(call top_module_test,top_step_switch_inference,step_switch,331,0,test_top_step_switch))
+$(eval $(call top_module_test,top_step_switch_training,step_switch,332,1,test_top_step_switch))
+$(eval $(call top_test,top_step_switch_shipped,step_switch_shipped,333,1,,))
+top_step_switch_shipped_MODULE := test_top_step_switch
+top_step_switch_shipped_TIMEOUT := 900
