@@ -139,7 +139,9 @@ class Sizes:
     """Shapes that suit one array size.
 
     Every choice list reaches beyond one tile and leaves rows or columns of
-    the array unused in some tiles. A long tile holds enough K-steps that
+    the array unused in some tiles. A DWCONV has at least two channels in its
+    first tile, because one channel alone gives the same product with the
+    depthwise flag set or clear. A long tile holds enough K-steps that
     the next tile can start without a gap: 16 on the 4x2 array, whose four
     banks limit the lanes, and 30 at the shipped size, where the drain of 16
     rows per tile does.
@@ -156,7 +158,7 @@ class Sizes:
             self.n_choices = (1, cols - 1, cols, cols + 1, 2 * cols - 1, 2 * cols)
             self.lead_shapes = tuple(itertools.product(self.m_choices, self.n_choices))
             self.long_steps = 16
-            self.pixels, self.channels = (rows + 2, 2 * rows - 1), (1, cols + 1, 2 * cols)
+            self.pixels, self.channels = (rows + 2, 2 * rows - 1), (cols, cols + 1, 2 * cols)
 
 
 class SwitchJob:
