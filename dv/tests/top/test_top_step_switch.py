@@ -762,7 +762,7 @@ async def run_switch(dut, plan):
                 kind = work.label.split(" ")[0] + (" sparse" if work.desc.sparse else "") + (" acc=load" if work.desc.acc else "")
                 kinds[kind] = kinds.get(kind, 0) + 1
             dut._log.info("job %d (%s memory, pairs %d to %d): %d array descriptors in %d tiles, %s; %d of %d scratchpad bytes", job_id,
-                          timing, first, last - 1, len(job.work), len(job.tiles()),
+                          timing, pair_slice[0] + first, pair_slice[0] + last - 1, len(job.work), len(job.tiles()),
                           ", ".join(f"{count} {kind}" for kind, count in sorted(kinds.items())), job.writes.next, env.spm_bytes)
             jobs.append(job)
             job_id += 1
