@@ -143,13 +143,14 @@ module dv_array
 
   logic                                                     issue_tile_start;
   dv_step_ctl_t                                             issue_ctl;
+  dv_step_ctl_t   [        COLS-1:0]                        issue_pe_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        issue_a;
   dv_lane_step_t  [        COLS-1:0]                        issue_b;
   dv_a_ext_t      [        ROWS-1:0]                        issue_a_ext;
   logic           [        COLS-1:0][           31:0]       issue_b_index;
   logic                                                     issue_idle;
 
-  dv_step_ctl_t   [        ROWS-1:0]                        skew_ctl;
+  dv_step_ctl_t   [        ROWS-1:0][       COLS-1:0]       skew_ctl;
   dv_lane_step_t  [        ROWS-1:0]                        skew_a;
   dv_a_ext_t      [        ROWS-1:0]                        skew_a_ext;
 
@@ -433,6 +434,7 @@ module dv_array
       .drain_issue_tile_drained(drain_tile_drained),
       .issue_tile_start        (issue_tile_start),
       .issue_array_ctl         (issue_ctl),
+      .issue_array_pe_ctl      (issue_pe_ctl),
       .issue_array_a           (issue_a),
       .issue_array_b           (issue_b),
       .issue_array_a_ext       (issue_a_ext),
@@ -441,20 +443,22 @@ module dv_array
   );
 
   // Count K-steps entering row 0
-  assign array_regs_step = skew_ctl[0].valid;
+  assign array_regs_step = skew_ctl[0][0].valid;
 
   // Row skew
   dv_array_skew #(
-      .ROWS(ROWS)
+      .ROWS(ROWS),
+      .COLS(COLS)
   ) u_skew (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .issue_skew_ctl  (issue_ctl),
-      .issue_skew_a    (issue_a),
-      .issue_skew_a_ext(issue_a_ext),
-      .skew_row_ctl    (skew_ctl),
-      .skew_row_a      (skew_a),
-      .skew_row_a_ext  (skew_a_ext)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_skew_ctl   (issue_ctl),
+      .issue_skew_pe_ctl(issue_pe_ctl),
+      .issue_skew_a     (issue_a),
+      .issue_skew_a_ext (issue_a_ext),
+      .skew_pe_ctl      (skew_ctl),
+      .skew_row_a       (skew_a),
+      .skew_row_a_ext   (skew_a_ext)
   );
 
   // PE grid

@@ -9,7 +9,7 @@ module dv_array_grid
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
-    input  dv_step_ctl_t  [ROWS-1:0]                 skew_grid_ctl,
+    input  dv_step_ctl_t  [ROWS-1:0][COLS-1:0]       skew_grid_ctl,
     input  dv_lane_step_t [ROWS-1:0]                 skew_grid_a,
     input  dv_lane_step_t [COLS-1:0]                 issue_grid_b,
     input  dv_a_ext_t     [ROWS-1:0]                 skew_grid_a_ext,
@@ -35,8 +35,8 @@ module dv_array_grid
   assign pe_b[0] = issue_grid_b;
   assign pe_b_index[0] = issue_grid_b_index;
 
-  // B and its indices move down one PE per cycle, A with its extension and
-  // the markers reach a whole row
+  // B and its indices move down one PE per cycle, A with its extension
+  // reaches a whole row, and each PE has its own copy of the markers
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
       dv_pe #(
@@ -45,7 +45,7 @@ module dv_array_grid
           .clk                  (clk),
           .rst_n                (rst_n),
           .pe_col               (3'(c)),
-          .array_pe_ctl         (skew_grid_ctl[r]),
+          .array_pe_ctl         (skew_grid_ctl[r][c]),
           .array_pe_a           (skew_grid_a[r]),
           .array_pe_a_ext       (skew_grid_a_ext[r]),
           .array_pe_b           (pe_b[r][c]),

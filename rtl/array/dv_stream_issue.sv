@@ -30,6 +30,7 @@ module dv_stream_issue
     input  logic                                   drain_issue_tile_drained,
     output logic                                   issue_tile_start,
     output dv_step_ctl_t                           issue_array_ctl,
+    output dv_step_ctl_t   [COLS-1:0]              issue_array_pe_ctl,
     output dv_lane_step_t  [ROWS-1:0]              issue_array_a,
     output dv_lane_step_t  [COLS-1:0]              issue_array_b,
     output dv_a_ext_t      [ROWS-1:0]              issue_array_a_ext,
@@ -39,6 +40,15 @@ module dv_stream_issue
 
   localparam int unsigned STEP_W = 128;
 
+  // Tile fields of the step markers
+  typedef struct packed {
+    dv_fmt_e fmt_a;
+    dv_fmt_e fmt_b;
+    logic    depthwise;
+    logic    acc_load;
+    logic    sparse;
+  } dv_issue_mode_t;
+
   logic                                       tile_valid;
   dv_issue_tile_t                             tile_head;
   logic                                       tile_pop;
@@ -47,6 +57,7 @@ module dv_stream_issue
   logic                                       slot_free_q;
   logic                                       in_tile_q;
   dv_issue_tile_t                             cur_tile_q;
+  dv_issue_mode_t [    COLS-1:0]              pe_mode_q;
   logic           [BLOCKS_W-1:0]              blocks_left_q;
   logic           [         3:0]              step_q;
   logic                                       first_block_q;
@@ -188,6 +199,23 @@ module dv_stream_issue
     end
   end
 
+  // Copy the tile fields of the markers once per row 0 PE. Read from
+  // cur_tile_q, they reached all of row 0 through one net each and missed the
+  // clock into the PE's A input registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_mode_q <= '0;
+    end else if (start_block || close_block) begin
+      for (int c = 0; c < COLS; c++) begin
+        pe_mode_q[c].fmt_a     <= next_tile.fmt_a;
+        pe_mode_q[c].fmt_b     <= next_tile.fmt_b;
+        pe_mode_q[c].depthwise <= next_tile.depthwise;
+        pe_mode_q[c].acc_load  <= next_tile.acc_load;
+        pe_mode_q[c].sparse    <= next_tile.sparse;
+      end
+    end
+  end
+
   // Count granted tiles and tiles that hold a buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,6 +287,18 @@ module dv_stream_issue
     issue_array_ctl.tile_first  = busy_q && (step_q == '0) && first_block_q;
     issue_array_ctl.tile_last   = last_step && last_block_q;
     issue_array_ctl.sparse      = busy_q && cur_tile_q.sparse;
+  end
+
+  // The same markers for each PE of row 0, from its own copy of the fields
+  always_comb begin
+    for (int c = 0; c < COLS; c++) begin
+      issue_array_pe_ctl[c]           = issue_array_ctl;
+      issue_array_pe_ctl[c].fmt_a     = pe_mode_q[c].fmt_a;
+      issue_array_pe_ctl[c].fmt_b     = pe_mode_q[c].fmt_b;
+      issue_array_pe_ctl[c].depthwise = pe_mode_q[c].depthwise;
+      issue_array_pe_ctl[c].acc_load  = pe_mode_q[c].acc_load;
+      issue_array_pe_ctl[c].sparse    = busy_q && pe_mode_q[c].sparse;
+    end
   end
 
   // Only the K-step's own elements leave the lane
