@@ -28,6 +28,9 @@ module dv_array_skew
   // Row i passes through i registers
   for (genvar r = 1; r < ROWS; r++) begin : g_row
     logic          [   r-1:0] stage_valid;
+    // Keep the copies apart, because synthesis joins registers that are
+    // equal from reset
+    (* keep *)
     dv_step_ctl_t  [COLS-1:0] pe_ctl_q;
     dv_lane_step_t            a_q         [r];
     dv_a_ext_t                a_ext_q     [r];

@@ -57,6 +57,9 @@ module dv_stream_issue
   logic                                       slot_free_q;
   logic                                       in_tile_q;
   dv_issue_tile_t                             cur_tile_q;
+  // Keep the copies apart, because synthesis joins registers that are equal
+  // from reset
+  (* keep *)
   dv_issue_mode_t [    COLS-1:0]              pe_mode_q;
   logic           [BLOCKS_W-1:0]              blocks_left_q;
   logic           [         3:0]              step_q;
