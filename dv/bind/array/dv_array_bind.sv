@@ -13,6 +13,7 @@ bind dv_array dv_array_checker #(
     .array_cmd_idle               (array_cmd_idle),
     .issue_ctl                    (issue_ctl),
     .skew_ctl                     (skew_ctl),
+    .skew_feed                    (u_skew.row_feed),
     .issue_a                      (issue_a),
     .issue_a_ext                  (issue_a_ext),
     .skew_a                       (skew_a),

@@ -15,7 +15,8 @@ module dv_array_checker
     input logic                                      array_cmd_done_valid,
     input logic                                      array_cmd_idle,
     input dv_step_ctl_t                              issue_ctl,
-    input dv_step_ctl_t  [ ROWS-1:0]                 skew_ctl,
+    input dv_step_ctl_t  [ ROWS-1:0][COLS-1:0]       skew_ctl,
+    input dv_step_ctl_t  [ ROWS-1:1]                 skew_feed,
     input dv_lane_step_t [ ROWS-1:0]                 issue_a,
     input dv_a_ext_t     [ ROWS-1:0]                 issue_a_ext,
     input dv_lane_step_t [ ROWS-1:0]                 skew_a,
@@ -109,7 +110,7 @@ module dv_array_checker
   // Flag no special A element in a dense step
   a_dense_no_special :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skew_ctl[0].valid && !skew_ctl[0].sparse |-> skew_a_ext[0].special == '0);
+      skew_ctl[0][0].valid && !skew_ctl[0][0].sparse |-> skew_a_ext[0].special == '0);
 
   // Tile markers sit on block markers
   a_tile_first_on_block :
@@ -125,14 +126,26 @@ module dv_array_checker
       !issue_ctl.valid |-> !issue_ctl.block_first && !issue_ctl.block_last && !issue_ctl.tile_first &&
       !issue_ctl.tile_last);
 
+  // Give each PE of row 0 the issue stage's markers in the same cycle
+  for (genvar c = 0; c < COLS; c++) begin : g_row0_copy
+    a_row0_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[0][c] == issue_ctl);
+  end
+
   // Delay row i by i cycles
   for (genvar r = 1; r < ROWS; r++) begin : g_skew
-    a_row_skew :
-    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r] == $past(skew_ctl[r-1]));
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      a_row_skew :
+      assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r][c] == $past(skew_ctl[r-1][c]));
+
+      // Load every copy of a row's last register from the row's chain
+      a_row_copy :
+      assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r][c] == $past(skew_feed[r]));
+    end
 
     // Bring each row its own A step and extension with its markers
     a_row_skew_a :
-    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r].valid |-> skew_a[r] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r][0].valid |-> skew_a[r] == $past(
         issue_a[r], r
     ) && skew_a_ext[r] == $past(
         issue_a_ext[r], r
@@ -140,7 +153,7 @@ module dv_array_checker
 
     // Hand B and its indices down one row per step, together
     a_b_chain :
-    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r].valid |-> grid_b[r] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) skew_ctl[r][0].valid |-> grid_b[r] == $past(
         grid_b[r-1]
     ) && grid_b_index[r] == $past(
         grid_b_index[r-1]

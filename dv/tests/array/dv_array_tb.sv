@@ -179,8 +179,8 @@ module dv_array_tb
   assign drain_second_data  = drain_second_req.data;
 
   // Row 0 markers for rate measurements
-  assign row0_valid         = u_dut.skew_ctl[0].valid;
-  assign row0_tile_last     = u_dut.skew_ctl[0].tile_last;
+  assign row0_valid         = u_dut.skew_ctl[0][0].valid;
+  assign row0_tile_last     = u_dut.skew_ctl[0][0].tile_last;
 
   logic array_step;
 
