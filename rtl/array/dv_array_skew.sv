@@ -65,9 +65,8 @@ module dv_array_skew
       end
     end
 
-    // Copy the last register once per column, so that each copy drives one
-    // PE. A single register across the row missed the clock by far into the
-    // PE's A input registers.
+    // Copy the last register once per column, so that each copy drives the
+    // select and decode logic of one PE only
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pe_ctl_q <= '0;

@@ -202,9 +202,8 @@ module dv_stream_issue
     end
   end
 
-  // Copy the tile fields of the markers once per row 0 PE. Read from
-  // cur_tile_q, they reached all of row 0 through one net each and missed the
-  // clock into the PE's A input registers.
+  // Copy the tile fields of the markers once per row 0 PE, so that each copy
+  // drives the select and decode logic of one PE only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pe_mode_q <= '0;
@@ -318,8 +317,8 @@ module dv_stream_issue
     for (int j = 0; j < COLS; j++) begin
       issue_array_b[j].elems = b_block_q[j][STEP_W-1:0] & b_mask;
       issue_array_b[j].scale = b_scale_q[j];
-      issue_array_b_index[j] = !cur_tile_q.sparse ? 32'd0 :
-          ((cur_tile_q.fmt_a == FMT_MXINT8) ? {24'd0, b_index_q[j][7:0]} : b_index_q[j]);
+      issue_array_b_index[j] = !pe_mode_q[j].sparse ? 32'd0 :
+          ((pe_mode_q[j].fmt_a == FMT_MXINT8) ? {24'd0, b_index_q[j][7:0]} : b_index_q[j]);
     end
   end
 
