@@ -61,6 +61,8 @@ module dv_stream_issue
   // from reset
   (* keep *)
   dv_issue_mode_t [    COLS-1:0]              pe_mode_q;
+  (* keep *)
+  logic           [    COLS-1:0]              pe_busy_q;
   logic           [BLOCKS_W-1:0]              blocks_left_q;
   logic           [         3:0]              step_q;
   logic                                       first_block_q;
@@ -218,6 +220,17 @@ module dv_stream_issue
     end
   end
 
+  // Copy busy_q once per row 0 PE, for the markers that it gates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_busy_q <= '0;
+    end else if (start_block || close_block) begin
+      pe_busy_q <= '1;
+    end else if (last_step) begin
+      pe_busy_q <= '0;
+    end
+  end
+
   // Count granted tiles and tiles that hold a buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,12 +307,15 @@ module dv_stream_issue
   // The same markers for each PE of row 0, from its own copy of the fields
   always_comb begin
     for (int c = 0; c < COLS; c++) begin
-      issue_array_pe_ctl[c]           = issue_array_ctl;
-      issue_array_pe_ctl[c].fmt_a     = pe_mode_q[c].fmt_a;
-      issue_array_pe_ctl[c].fmt_b     = pe_mode_q[c].fmt_b;
-      issue_array_pe_ctl[c].depthwise = pe_mode_q[c].depthwise;
-      issue_array_pe_ctl[c].acc_load  = pe_mode_q[c].acc_load;
-      issue_array_pe_ctl[c].sparse    = busy_q && pe_mode_q[c].sparse;
+      issue_array_pe_ctl[c]             = issue_array_ctl;
+      issue_array_pe_ctl[c].valid       = pe_busy_q[c];
+      issue_array_pe_ctl[c].block_first = pe_busy_q[c] && (step_q == '0);
+      issue_array_pe_ctl[c].tile_first  = pe_busy_q[c] && (step_q == '0) && first_block_q;
+      issue_array_pe_ctl[c].fmt_a       = pe_mode_q[c].fmt_a;
+      issue_array_pe_ctl[c].fmt_b       = pe_mode_q[c].fmt_b;
+      issue_array_pe_ctl[c].depthwise   = pe_mode_q[c].depthwise;
+      issue_array_pe_ctl[c].acc_load    = pe_mode_q[c].acc_load;
+      issue_array_pe_ctl[c].sparse      = pe_busy_q[c] && pe_mode_q[c].sparse;
     end
   end
 
