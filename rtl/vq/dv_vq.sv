@@ -66,7 +66,8 @@ module dv_vq
   logic                                head_pop;
   logic           [   GROUP_CNT_W-1:0] group_count;
   logic                                vq_pop;
-  logic           [      RD_PORTS-1:0] seq_group_claim;
+  logic           [      RD_PORTS-1:0] seq_claim;
+  logic           [   SPM_WADDR_W-1:0] seq_claim_addr   [RD_PORTS];
 
   // Row factor reads
   logic           [FACTOR_ISSUE_W-1:0] factor_count;
@@ -75,6 +76,8 @@ module dv_vq
   logic                                factor_urgent;
   logic           [FACTOR_ISSUE_W-1:0] factor_taken;
   logic           [      RD_PORTS-1:0] factor_open;
+  logic           [               1:0] factor_rank      [RD_PORTS];
+  logic           [      RD_PORTS-1:0] factor_word_ok;
   logic           [   SPM_WADDR_W-1:0] factor_word_addr [RD_PORTS];
   logic           [      RD_PORTS-1:0] factor_clash;
   logic           [     SPM_BANKS-1:0] bank_busy;
@@ -85,7 +88,6 @@ module dv_vq
   logic           [      RD_PORTS-1:0] factor_load;
   logic           [   SPM_WADDR_W-1:0] factor_load_addr [RD_PORTS];
   logic           [ FACTOR_SLOT_W-1:0] factor_load_slot [RD_PORTS];
-  logic                                factor_stop;
   logic           [      RD_PORTS-1:0] factor_fill;
   logic           [ FACTOR_SLOT_W-1:0] factor_fill_slot [RD_PORTS];
   logic                                factor_free;
@@ -98,8 +100,11 @@ module dv_vq
   logic           [      RD_PORTS-1:0] rd_free;
   logic           [      RD_PORTS-1:0] rd_load;
   logic           [     RET_CNT_W-1:0] rd_used          [RD_PORTS];
+  logic           [     RET_CNT_W-1:0] rd_held          [RD_PORTS];
   logic           [      RD_PORTS-1:0] rd_room;
   dv_vq_rtag_t                         rd_tag           [RD_PORTS];
+  logic           [      RD_PORTS-1:0] tag_push_q;
+  dv_vq_rtag_t                         tag_push_data_q  [RD_PORTS];
   logic           [      RD_PORTS-1:0] tag_in_ready;
   logic           [      RD_PORTS-1:0] tag_valid;
   logic           [        RTAG_W-1:0] tag_bits         [RD_PORTS];
@@ -188,7 +193,8 @@ module dv_vq
       .group_ready(group_ready),
       .group(seq_group),
       .group_addr(seq_group_addr),
-      .group_claim(seq_group_claim),
+      .claim(seq_claim),
+      .claim_addr(seq_claim_addr),
       .factor_count(factor_count),
       .factor_addr(factor_addr),
       .factor_slot(factor_slot),
@@ -297,8 +303,8 @@ module dv_vq
   always_comb begin
     bank_busy = '0;
     for (int q = 0; q < RD_PORTS; q++) begin
-      if (seq_group_claim[q]) begin
-        bank_busy[bank_of(seq_group_addr[q][2*BANK_W-1:0])] = 1'b1;
+      if (seq_claim[q]) begin
+        bank_busy[bank_of(seq_claim_addr[q][2*BANK_W-1:0])] = 1'b1;
       end
       if (rd_valid_q[q]) begin
         bank_busy[bank_of(rd_addr_q[q][2*BANK_W-1:0])] = 1'b1;
@@ -329,23 +335,28 @@ module dv_vq
     end
   end
 
-  // Read factor words, in stream order, on the ports that the group leaves free
+  // Read factor words, in stream order, on the ports that the group leaves free. The k-th free
+  // port takes word k while words 0 to k are all offered and clear of busy banks, so that every
+  // port decides at once instead of after the ports below it.
   always_comb begin
-    factor_load  = '0;
+    for (int k = 0; k < RD_PORTS; k++) begin
+      factor_word_ok[k] = (FACTOR_ISSUE_W'(k) < factor_count) &&
+          ((factor_clash & RD_PORTS'((2 << k) - 1)) == '0);
+    end
+  end
+
+  always_comb begin
     factor_taken = '0;
-    factor_stop  = cmd_vq_abort;
     for (int p = 0; p < RD_PORTS; p++) begin
-      factor_open[p] = !seq_group_claim[p] && rd_free[p] && rd_room[p];
-      factor_load_addr[p] = factor_word_addr[factor_taken[1:0]];
-      factor_load_slot[p] = factor_slot + FACTOR_SLOT_W'(factor_taken);
-      if (factor_open[p] && !factor_stop && (factor_taken < factor_count)) begin
-        if (factor_clash[factor_taken[1:0]]) begin
-          factor_stop = 1'b1;
-        end else begin
-          factor_load[p] = 1'b1;
-          factor_taken   = factor_taken + 1'b1;
-        end
+      factor_open[p] = !seq_claim[p] && rd_free[p] && rd_room[p];
+      factor_rank[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        factor_rank[p] = factor_rank[p] + 2'(factor_open[q]);
       end
+      factor_load[p] = factor_open[p] && factor_word_ok[factor_rank[p]] && !cmd_vq_abort;
+      factor_load_addr[p] = factor_word_addr[factor_rank[p]];
+      factor_load_slot[p] = factor_slot + FACTOR_SLOT_W'(factor_rank[p]);
+      factor_taken = factor_taken + FACTOR_ISSUE_W'(factor_load[p]);
     end
   end
 
@@ -369,7 +380,8 @@ module dv_vq
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_rd
     assign rd_accept[p] = rd_valid_q[p] && spm_vq_rd_ready[p];
     assign rd_free[p]   = !rd_valid_q[p] || rd_accept[p];
-    assign rd_room[p]   = (rd_used[p] < RET_CNT_W'(RET_DEPTH));
+    assign rd_held[p]   = rd_used[p] + RET_CNT_W'(tag_push_q[p]);
+    assign rd_room[p]   = (rd_held[p] < RET_CNT_W'(RET_DEPTH));
     assign rd_load[p]   = (group_issue && group.rd_en[p]) || factor_load[p];
 
     // Hold each request until the port takes it
@@ -398,15 +410,32 @@ module dv_vq
     // Tag each read from request to pop, which also counts the return entries reserved
     assign rd_tag[p]              = '{factor: factor_load[p], slot: factor_load_slot[p]};
 
+    // Push the tag a cycle after the load, from registers, to keep the late port picks off the
+    // tag queue, and count it meanwhile. Its word cannot be back earlier, because the request
+    // itself leaves the port a cycle after the load.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_push_q[p] <= 1'b0;
+      end else begin
+        tag_push_q[p] <= rd_load[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_load[p]) begin
+        tag_push_data_q[p] <= rd_tag[p];
+      end
+    end
+
     dv_fifo #(
         .WIDTH(RTAG_W),
         .DEPTH(RET_DEPTH)
     ) u_tag_fifo (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(rd_load[p]),
+        .in_valid(tag_push_q[p]),
         .in_ready(tag_in_ready[p]),
-        .in_data(rd_tag[p]),
+        .in_data(tag_push_data_q[p]),
         .out_valid(tag_valid[p]),
         .out_ready(ret_pop[p]),
         .out_data(tag_bits[p]),
@@ -592,7 +621,7 @@ module dv_vq
   always_comb begin
     vq_cmd_idle = !seq_busy && !head_valid && quant_idle && vec_empty && wr_empty && smx_idle;
     for (int p = 0; p < RD_PORTS; p++) begin
-      if (rd_used[p] != '0) begin
+      if (rd_held[p] != '0) begin
         vq_cmd_idle = 1'b0;
       end
     end

@@ -18,7 +18,8 @@ module dv_vq_seq
     input  logic                              group_ready,
     output dv_vq_group_t                      group,
     output logic         [   SPM_WADDR_W-1:0] group_addr   [RD_PORTS],
-    output logic         [      RD_PORTS-1:0] group_claim,
+    output logic         [      RD_PORTS-1:0] claim,
+    output logic         [   SPM_WADDR_W-1:0] claim_addr   [RD_PORTS],
     output logic         [FACTOR_ISSUE_W-1:0] factor_count,
     output logic         [   SPM_WADDR_W-1:0] factor_addr,
     output logic         [ FACTOR_SLOT_W-1:0] factor_slot,
@@ -101,6 +102,16 @@ module dv_vq_seq
   logic                                 walk_row_step;
   logic                                 walk_row_wait;
   logic                                 walk_row_blocked;
+  logic                                 walk_vec;
+  logic             [  SPM_WADDR_W-1:0] walk_src_stripe;
+  logic             [  SPM_WADDR_W-1:0] walk_dst_stripe;
+  logic             [  SPM_WADDR_W-1:0] walk_res_stripe;
+
+  // First source or scale word and first residual or bias word of the VEC group, with the
+  // words after them
+  logic             [  SPM_WADDR_W-1:0] claim_word          [           2];
+  logic             [  SPM_WADDR_W-1:0] claim_word_q        [           2];
+  logic             [  SPM_WADDR_W-1:0] claim_next_q        [           2];
 
   // Row factors of a VEC row scale
   logic                                 cmd_rowscale;
@@ -319,7 +330,63 @@ module dv_vq_seq
 
   assign group_valid = (seq_state_q != SEQ_IDLE) && !abort && !walk_row_blocked &&
       !(walk_row_wait && !factor_issue);
-  assign group_claim = walk_row_blocked ? '0 : group.rd_en;
+
+  // Claim ports and words for the factor reads to steer around. Factor reads run only beside VEC
+  // groups, so the claims leave out QUANT groups and the column walk.
+  assign walk_vec = (seq_state_q == SEQ_PARAM) || (seq_state_q == SEQ_ROWS);
+  assign claim = (walk_vec && !walk_row_blocked) ? row_group.rd_en : '0;
+
+  // Hold the claimed words in registers of their own, stepped with the walk, so that the factor
+  // reads' bank check starts from flops instead of the walk's adders and state decode. They hold
+  // the words of SEQ_PARAM and SEQ_ROWS and mean nothing in other states.
+  assign claim_addr[0] = claim_word_q[0];
+  assign claim_addr[1] = claim_next_q[0];
+  assign claim_addr[2] = claim_word_q[1];
+  assign claim_addr[3] = claim_next_q[1];
+
+  // First words of the next stripe
+  assign walk_src_stripe = desc_src_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
+  assign walk_dst_stripe = desc_dst_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
+  assign walk_res_stripe = desc_res_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
+
+  // Pick the claimed words of the next state
+  always_comb begin
+    claim_word[0] = walk_src_row_q;
+    claim_word[1] = walk_res_row_q;
+    if (seq_accept) begin
+      if (cmd_vec.ops.scale || cmd_vec.ops.bias) begin
+        claim_word[0] = cmd_vec.scale_addr[SPM_ADDR_W-1:5];
+        claim_word[1] = cmd_vec.bias_addr[SPM_ADDR_W-1:5];
+      end else begin
+        claim_word[0] = cmd_vec.src_addr[SPM_ADDR_W-1:5];
+        claim_word[1] = cmd_vec.res_addr[SPM_ADDR_W-1:5];
+      end
+    end else if ((seq_state_q == SEQ_ROWS) && !walk_row_last) begin
+      claim_word[0] = walk_src_row_q + desc_src_pitch_q;
+      claim_word[1] = walk_res_row_q + desc_res_pitch_q;
+    end else if ((seq_state_q == SEQ_ROWS) && walk_has_param) begin
+      claim_word[0] = desc_vscale_q + SPM_WADDR_W'(2);
+      claim_word[1] = desc_vbias_q + SPM_WADDR_W'(2);
+    end else if (seq_state_q == SEQ_ROWS) begin
+      claim_word[0] = walk_src_stripe;
+      claim_word[1] = walk_res_stripe;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 2; i++) begin
+        claim_word_q[i] <= '0;
+        claim_next_q[i] <= '0;
+      end
+    end else if (seq_accept || seq_step) begin
+      for (int i = 0; i < 2; i++) begin
+        claim_word_q[i] <= claim_word[i];
+        claim_next_q[i] <= claim_word[i] + 1'b1;
+      end
+    end
+  end
+
   assign seq_step = group_valid && group_ready;
   assign walk_row_step = seq_step && (seq_state_q == SEQ_ROWS);
 
@@ -460,9 +527,9 @@ module dv_vq_seq
             walk_row_q     <= '0;
             walk_col_q     <= walk_col_q + 16'd16;
             walk_left_q    <= walk_left_next;
-            walk_src_row_q <= desc_src_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
-            walk_dst_row_q <= desc_dst_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
-            walk_res_row_q <= desc_res_base_q + SPM_WADDR_W'({walk_col_q[15:4] + 12'd1, 1'b0});
+            walk_src_row_q <= walk_src_stripe;
+            walk_dst_row_q <= walk_dst_stripe;
+            walk_res_row_q <= walk_res_stripe;
             if (walk_stripe_last) begin
               seq_state_q <= SEQ_IDLE;
             end else if (walk_has_param) begin

@@ -40,7 +40,15 @@ module dv_vq_checker
     input logic                            quant_row_valid,
     input logic        [     RD_PORTS-1:0] group_load,
     input logic        [     RD_PORTS-1:0] factor_load,
+    input logic        [     RD_PORTS-1:0] tag_push,
     input logic        [     RD_PORTS-1:0] tag_in_ready,
+    input logic        [     RD_PORTS-1:0] tag_valid,
+    input logic        [     RD_PORTS-1:0] ret_valid,
+    input logic                            factor_offered,
+    input logic        [     RD_PORTS-1:0] seq_claim,
+    input logic        [  SPM_WADDR_W-1:0] seq_claim_addr    [RD_PORTS],
+    input logic        [     RD_PORTS-1:0] seq_group_claim,
+    input logic        [  SPM_WADDR_W-1:0] seq_group_addr    [RD_PORTS],
     input logic        [     RD_PORTS-1:0] factor_fill,
     input logic        [FACTOR_SLOT_W-1:0] factor_fill_slot  [RD_PORTS],
     input logic        [ FACTOR_SLOTS-1:0] factor_valid,
@@ -139,15 +147,23 @@ module dv_vq_checker
   assert property (@(posedge clk) disable iff (!rst_n) quant_row_valid |-> col_empty && !col_valid);
 
 
-  // A port takes a group word or a factor word in one cycle, never both, and its tag queue
-  // always has room
+  // A port takes a group word or a factor word in one cycle, never both, its tag queue always
+  // has room, and the tag of every word is queued by the time the word is back
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_factor
     a_one_load :
     assert property (@(posedge clk) disable iff (!rst_n) !(group_load[p] && factor_load[p]));
 
     a_tag_room :
+    assert property (@(posedge clk) disable iff (!rst_n) tag_push[p] |-> tag_in_ready[p]);
+
+    a_tag_before_word :
+    assert property (@(posedge clk) disable iff (!rst_n) ret_valid[p] |-> tag_valid[p]);
+
+    // Factor reads see the ports and words of the group whenever a factor word is offered
+    a_claim_is_group :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (group_load[p] || factor_load[p]) |-> tag_in_ready[p]);
+        factor_offered |-> (seq_claim[p] == seq_group_claim[p]) &&
+        (!seq_claim[p] || (seq_claim_addr[p] == seq_group_addr[p])));
 
     // A factor word lands only in a free slot, and no two land in one slot together
     a_factor_slot_free :
