@@ -20,6 +20,12 @@ module dv_stream_lane
     // walker stops for room, which it needs only with eight scale words
     // queued ahead of the unpacker.
     localparam int unsigned TOKEN_DEPTH = TILE_DEPTH,
+    // The scale walk loads its word and count in groups of bits, each group
+    // with its own copy of the started flag and of the step. Register copies
+    // are marked keep, because synthesis merges equal registers otherwise.
+    localparam int unsigned SCALE_GROUPS = 4,
+    localparam int unsigned WORD_SPLIT = SPM_WADDR_W / 2,
+    localparam int unsigned LEFT_SPLIT = (BLOCKS_W + 2) / 2,
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
     input  logic                            clk,
@@ -70,13 +76,14 @@ module dv_stream_lane
     logic [3:0]             quads;
     logic                   scaled;
     logic                   scale_keep;
+    logic                   scale_single;
     logic                   sparse;
     logic [BLOCKS_W-1:0]    tap_blocks;
     logic [SPM_WADDR_W-1:0] index_word;
     logic [WORDS_W-1:0]     index_words;
   } lane_tile_t;
 
-  lane_tile_t                     tile_mem_q        [TILE_DEPTH];
+  lane_tile_t                     tile_mem_q           [TILE_DEPTH];
   logic        [    TILE_PTR_W:0] tile_wr_ptr_q;
   logic        [    TILE_PTR_W:0] tile_scale_ptr_q;
   logic        [    TILE_PTR_W:0] tile_unpack_ptr_q;
@@ -89,24 +96,41 @@ module dv_stream_lane
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Data walk of each port
-  logic        [    TILE_PTR_W:0] tile_data_ptr_q   [     PORTS];
-  logic        [     WORDS_W-1:0] data_count_q      [     PORTS];
+  logic        [    TILE_PTR_W:0] tile_data_ptr_q      [     PORTS];
+  // Copies of the tile pointers for the address fields
+  (* keep *)
+  logic        [  TILE_PTR_W-1:0] data_addr_ptr_q      [     PORTS];
+  logic        [     WORDS_W-1:0] data_count_q         [     PORTS];
   logic        [       PORTS-1:0] data_req_want;
   logic        [       PORTS-1:0] data_take;
   logic        [       PORTS-1:0] data_credit;
-  logic        [ SPM_WADDR_W-1:0] data_addr         [     PORTS];
+  logic        [ SPM_WADDR_W-1:0] data_addr            [     PORTS];
 
   // Each walker reads its own fields of the tile
   /* verilator lint_off UNUSEDSIGNAL */
   lane_tile_t                     scale_tile;
+  lane_tile_t                     scale_word_tile;
+  lane_tile_t                     scale_left_tile;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Copies of the tile pointer for the word and count fields
+  (* keep *)
+  logic        [  TILE_PTR_W-1:0] scale_word_ptr_q;
+  (* keep *)
+  logic        [  TILE_PTR_W-1:0] scale_left_ptr_q;
   logic                           scale_tile_valid;
   logic                           scale_started_q;
+  (* keep *)
+  logic        [SCALE_GROUPS-1:0] scale_started_copy_q;
+  logic        [SCALE_GROUPS-1:0] scale_step_copy;
   logic        [ SPM_WADDR_W-1:0] scale_word_q;
   logic signed [    BLOCKS_W+1:0] scale_left_q;
-  logic signed [    BLOCKS_W+1:0] scale_left_now;
-  logic        [ SPM_WADDR_W-1:0] scale_word_now;
+  logic                           scale_last_q;
+  logic        [ SPM_WADDR_W-1:0] scale_word_next;
+  logic        [    BLOCKS_W+1:0] scale_left_first;
+  logic        [    BLOCKS_W+1:0] scale_left_more;
   logic signed [    BLOCKS_W+1:0] scale_left_next;
+  logic        [ SPM_WADDR_W-1:0] scale_word_now;
+  logic                           scale_last;
   logic                           scale_req_want;
   logic                           scale_tile_end;
   logic                           scale_take;
@@ -117,7 +141,7 @@ module dv_stream_lane
 
   // Reuse of the last scale word
   logic                           kept_valid_q;
-  logic        [ SPM_WADDR_W-1:0] kept_word_q;
+  logic                           kept_hit;
   logic                           kept_match;
   logic        [  SPM_WORD_W-1:0] held_word_q;
   logic                           scale_read_want;
@@ -142,21 +166,22 @@ module dv_stream_lane
 
   // Port outputs
   logic        [       PORTS-1:0] port_req_valid;
-  dv_spm_req_t                    port_req          [     PORTS];
-  dv_spm_rsp_t                    port_rsp          [     PORTS];
+  dv_spm_req_t                    port_req             [     PORTS];
+  dv_spm_rsp_t                    port_rsp             [     PORTS];
   logic        [       PORTS-1:0] port_req_ready;
+  logic        [       PORTS-1:0] port_scale_grant;
   logic        [       PORTS-1:0] port_scale_take;
   logic        [       PORTS-1:0] port_index_take;
   logic        [       PORTS-1:0] port_index_valid;
-  logic        [  SPM_WORD_W-1:0] port_index_word   [     PORTS];
+  logic        [  SPM_WORD_W-1:0] port_index_word      [     PORTS];
   logic        [       PORTS-1:0] port_data_valid;
-  logic        [  SPM_WORD_W-1:0] port_data_word    [     PORTS];
+  logic        [  SPM_WORD_W-1:0] port_data_word       [     PORTS];
   logic        [       PORTS-1:0] port_data_pop;
-  logic        [DATA_COUNT_W-1:0] port_data_count   [     PORTS];
-  logic        [DATA_COUNT_W-1:0] port_data_resv    [     PORTS];
+  logic        [DATA_COUNT_W-1:0] port_data_count      [     PORTS];
+  logic        [DATA_COUNT_W-1:0] port_data_resv       [     PORTS];
   logic        [       PORTS-1:0] port_data_quiet;
   logic        [       PORTS-1:0] port_scale_valid;
-  logic        [  SPM_WORD_W-1:0] port_scale_word   [     PORTS];
+  logic        [  SPM_WORD_W-1:0] port_scale_word      [     PORTS];
   logic        [       PORTS-1:0] port_idle;
   logic        [  DATA_COUNT_W:0] held_words;
 
@@ -211,6 +236,8 @@ module dv_stream_lane
     tile_new.quads = walk_lane_tile.wide ? 4'd4 : block_quads(walk_lane_tile.fmt, INDICES && walk_lane_tile.sparse);
     tile_new.scaled = (walk_lane_tile.fmt != FMT_BF16);
     tile_new.scale_keep = walk_lane_tile.scale_keep;
+    tile_new.scale_single =
+        ({1'b0, walk_lane_tile.blocks} + (BLOCKS_W + 1)'(tile_new.scale_addr[4:0])) <= (BLOCKS_W + 1)'(32);
     tile_new.sparse = INDICES && walk_lane_tile.sparse;
     tile_new.tap_blocks = walk_lane_tile.tap_blocks;
     tile_new.index_word = tile_index_addr[SPM_ADDR_W-1:5];
@@ -246,6 +273,7 @@ module dv_stream_lane
     // Each walker reads its own fields of the tile
     /* verilator lint_off UNUSEDSIGNAL */
     lane_tile_t             data_tile;
+    lane_tile_t             data_addr_tile;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                   data_tile_valid;
     logic                   data_left;
@@ -259,17 +287,21 @@ module dv_stream_lane
     assign data_req_want[p] = !flush && data_tile_valid && data_tile.active && data_left;
     assign data_tile_end = data_tile_valid && (!data_tile.active || !data_left ||
         (data_take[p] && (data_count_next >= {1'b0, data_tile.row_words})));
-    assign data_addr[p] = data_tile.row_word + SPM_WADDR_W'(data_count_q[p]);
+    assign data_addr_tile = tile_mem_q[data_addr_ptr_q[p]];
+    assign data_addr[p] = data_addr_tile.row_word + SPM_WADDR_W'(data_count_q[p]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tile_data_ptr_q[p] <= '0;
+        data_addr_ptr_q[p] <= '0;
         data_count_q[p]    <= WORDS_W'(p);
       end else if (flush) begin
         tile_data_ptr_q[p] <= '0;
+        data_addr_ptr_q[p] <= '0;
         data_count_q[p]    <= WORDS_W'(p);
       end else if (data_tile_end) begin
         tile_data_ptr_q[p] <= tile_data_ptr_q[p] + 1'b1;
+        data_addr_ptr_q[p] <= data_addr_ptr_q[p] + 1'b1;
         data_count_q[p]    <= WORDS_W'(p);
       end else if (data_take[p]) begin
         data_count_q[p] <= data_count_next[WORDS_W-1:0];
@@ -277,38 +309,60 @@ module dv_stream_lane
     end
   end
 
-  // Scale words of the row, walked by blocks left to cover
+  // Scale words of the row, walked by blocks left to cover. scale_word_q
+  // holds the last word taken, which is also the word a repeat gives again.
   assign scale_tile_valid = (tile_scale_ptr_q != tile_wr_ptr_q);
   assign scale_tile = tile_mem_q[tile_scale_ptr_q[TILE_PTR_W-1:0]];
-  assign scale_word_now = scale_started_q ? scale_word_q : scale_tile.scale_addr[SPM_ADDR_W-1:5];
-  assign scale_left_now = scale_started_q ? scale_left_q : $signed({2'b00, scale_tile.blocks});
-  assign scale_left_next = scale_left_now - (scale_started_q ?
-      (BLOCKS_W + 2)'(32) : (BLOCKS_W + 2)'(6'd32 - {1'b0, scale_tile.scale_addr[4:0]}));
+  assign scale_last = scale_started_q ? scale_last_q : scale_tile.scale_single;
   assign scale_req_want = !flush && scale_tile_valid && scale_tile.active && (scale_tile.fmt != FMT_BF16) &&
       token_ready;
   assign scale_step = scale_take || scale_repeat;
   assign scale_tile_end = scale_tile_valid &&
-      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_step && (scale_left_next <= 0)));
+      (!scale_tile.active || (scale_tile.fmt == FMT_BF16) || (scale_step && scale_last));
   assign scale_take = port_scale_take[SCALE_PORT];
 
-  // Repeat the held word when the next scale word is the kept one. The first
-  // word of a descriptor is always read, because another queue may have
-  // rewritten it after the last descriptor.
-  assign kept_match = kept_valid_q && (scale_word_now == kept_word_q) && (scale_started_q || scale_tile.scale_keep);
+  // Select the word and the count by groups of bits (word low and high,
+  // count low and high)
+  assign scale_word_next = scale_word_q + 1'b1;
+  assign scale_word_tile = tile_mem_q[scale_word_ptr_q];
+  assign scale_left_tile = tile_mem_q[scale_left_ptr_q];
+  assign scale_word_now[WORD_SPLIT-1:0] = scale_started_copy_q[0] ? scale_word_next[WORD_SPLIT-1:0] :
+      scale_word_tile.scale_addr[5+:WORD_SPLIT];
+  assign scale_word_now[SPM_WADDR_W-1:WORD_SPLIT] = scale_started_copy_q[1] ?
+      scale_word_next[SPM_WADDR_W-1:WORD_SPLIT] : scale_word_tile.scale_addr[SPM_ADDR_W-1:5+WORD_SPLIT];
+  assign scale_left_more = scale_left_q - (BLOCKS_W + 2)'(32);
+  assign scale_left_first = {2'b00, scale_left_tile.blocks} + (BLOCKS_W + 2)'(scale_left_tile.scale_addr[4:0]) -
+      (BLOCKS_W + 2)'(32);
+  assign scale_left_next[LEFT_SPLIT-1:0] = scale_started_copy_q[2] ? scale_left_more[LEFT_SPLIT-1:0] :
+      scale_left_first[LEFT_SPLIT-1:0];
+  assign scale_left_next[BLOCKS_W+1:LEFT_SPLIT] = scale_started_copy_q[3] ? scale_left_more[BLOCKS_W+1:LEFT_SPLIT] :
+      scale_left_first[BLOCKS_W+1:LEFT_SPLIT];
+
+  // Repeat the held word when the first scale word of a tile is the kept
+  // one. Later words of a row follow the last word taken, so they never
+  // match it. The first word of a descriptor is always read, because another
+  // queue may have rewritten it after the last descriptor.
+  assign kept_hit = kept_valid_q && scale_tile.scale_keep && (scale_tile.scale_addr[SPM_ADDR_W-1:5] == scale_word_q);
+  assign kept_match = kept_hit && !scale_started_q;
   assign scale_repeat = scale_req_want && kept_match;
   assign scale_read_want = scale_req_want && !kept_match;
 
-  // Keep the address of the last word taken. A tile that starts a
-  // descriptor and reads no scales (inactive or BF16) drops it.
+  // Give each group its own step, to keep the fan-out of one net off the
+  // load of the word and count
+  for (genvar g = 0; g < SCALE_GROUPS; g++) begin : g_scale_step
+    assign scale_step_copy[g] = scale_req_want &&
+        (port_scale_grant[SCALE_PORT] || (kept_hit && !scale_started_copy_q[g]));
+  end
+
+  // Mark the last word taken as kept. A tile that starts a descriptor and
+  // reads no scales (inactive or BF16) drops it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kept_valid_q <= 1'b0;
-      kept_word_q  <= '0;
     end else if (flush) begin
       kept_valid_q <= 1'b0;
     end else if (scale_step) begin
       kept_valid_q <= 1'b1;
-      kept_word_q  <= scale_word_now;
     end else if (scale_tile_end && !scale_tile.scale_keep) begin
       kept_valid_q <= 1'b0;
     end
@@ -348,22 +402,52 @@ module dv_stream_lane
   assign scale_lead  = tile_scale_ptr_q - tile_data_ptr_q[SCALE_PORT];
   assign scale_ahead = (scale_lead != '0) && !scale_lead[TILE_PTR_W];
 
+  // Advance the walk. The word and the count load on every step, also the
+  // last of a row, so that their load does not wait for the end test.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tile_scale_ptr_q <= '0;
-      scale_started_q  <= 1'b0;
-      scale_word_q     <= '0;
-      scale_left_q     <= '0;
+      tile_scale_ptr_q     <= '0;
+      scale_word_ptr_q     <= '0;
+      scale_left_ptr_q     <= '0;
+      scale_started_q      <= 1'b0;
+      scale_started_copy_q <= '0;
     end else if (flush) begin
-      tile_scale_ptr_q <= '0;
-      scale_started_q  <= 1'b0;
+      tile_scale_ptr_q     <= '0;
+      scale_word_ptr_q     <= '0;
+      scale_left_ptr_q     <= '0;
+      scale_started_q      <= 1'b0;
+      scale_started_copy_q <= '0;
     end else if (scale_tile_end) begin
-      tile_scale_ptr_q <= tile_scale_ptr_q + 1'b1;
-      scale_started_q  <= 1'b0;
+      tile_scale_ptr_q     <= tile_scale_ptr_q + 1'b1;
+      scale_word_ptr_q     <= scale_word_ptr_q + 1'b1;
+      scale_left_ptr_q     <= scale_left_ptr_q + 1'b1;
+      scale_started_q      <= 1'b0;
+      scale_started_copy_q <= '0;
     end else if (scale_step) begin
-      scale_started_q <= 1'b1;
-      scale_word_q    <= scale_word_now + 1'b1;
-      scale_left_q    <= scale_left_next;
+      scale_started_q      <= 1'b1;
+      scale_started_copy_q <= '1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_word_q <= '0;
+      scale_left_q <= '0;
+      scale_last_q <= 1'b0;
+    end else begin
+      if (scale_step_copy[0]) begin
+        scale_word_q[WORD_SPLIT-1:0] <= scale_word_now[WORD_SPLIT-1:0];
+      end
+      if (scale_step_copy[1]) begin
+        scale_word_q[SPM_WADDR_W-1:WORD_SPLIT] <= scale_word_now[SPM_WADDR_W-1:WORD_SPLIT];
+      end
+      if (scale_step_copy[2]) begin
+        scale_left_q[LEFT_SPLIT-1:0] <= scale_left_next[LEFT_SPLIT-1:0];
+      end
+      if (scale_step_copy[3]) begin
+        scale_left_q[BLOCKS_W+1:LEFT_SPLIT] <= scale_left_next[BLOCKS_W+1:LEFT_SPLIT];
+        scale_last_q                        <= (scale_left_next <= $signed((BLOCKS_W + 2)'(32)));
+      end
     end
   end
 
@@ -439,6 +523,7 @@ module dv_stream_lane
         .index_pop         (index_pop),
         .shared_valid      (trans_lane_req_valid),
         .shared_addr       (trans_lane_req_addr),
+        .scale_grant       (port_scale_grant[p]),
         .scale_take        (port_scale_take[p]),
         .index_take        (port_index_take[p]),
         .shared_ready      (shared_ready),

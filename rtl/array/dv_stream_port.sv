@@ -40,6 +40,7 @@ module dv_stream_port
     input  logic                           shared_valid,
     input  logic        [ SPM_WADDR_W-1:0] shared_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           scale_grant,
     output logic                           scale_take,
     output logic                           index_take,
     output logic                           shared_ready,
@@ -102,7 +103,10 @@ module dv_stream_port
   assign scale_credit = SCALES && (scale_resv_q != SCALE_COUNT_W'(SCALE_DEPTH));
   assign index_credit = INDICES && (index_resv_q != INDEX_COUNT_W'(INDEX_DEPTH));
   assign req_load = !req_valid_q || spm_port_req_ready;
-  assign scale_take = SCALES && req_load && scale_want && scale_credit && !(scale_defer && data_want && data_credit);
+  // The grant leaves out the want, so that the lane can take its step from
+  // it without waiting for the port's take
+  assign scale_grant = SCALES && req_load && scale_credit && !(scale_defer && data_want && data_credit);
+  assign scale_take = scale_grant && scale_want;
   assign index_take = INDICES && req_load && !scale_take && index_want && index_credit &&
       !(index_defer && data_want && data_credit);
   assign data_take = req_load && !scale_take && !index_take && data_want && data_credit;

@@ -18,7 +18,7 @@ bind dv_stream_lane dv_stream_lane_cover u_dv_stream_lane_cover (
     .scale_take      (scale_take),
     .scale_repeat    (scale_repeat),
     .kept_valid      (kept_valid_q),
-    .kept_word       (kept_word_q)
+    .kept_word       (scale_word_q)
 );
 
 bind dv_array_drain dv_array_drain_cover #(

@@ -50,7 +50,11 @@ bind dv_array dv_array_checker #(
     .issue_slot_free              (u_issue.slot_free_q)
 );
 
-bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
+bind dv_stream_lane dv_stream_lane_checker #(
+    .PORTS (PORTS),
+    .PTR_W (TILE_PTR_W),
+    .GROUPS(SCALE_GROUPS)
+) u_dv_stream_lane_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .flush                  (flush),
@@ -78,7 +82,14 @@ bind dv_stream_lane dv_stream_lane_checker u_dv_stream_lane_checker (
     .scale_valid            (scale_valid),
     .port_scale_pop         (port_scale_pop),
     .port_scale_valid       (port_scale_valid[SCALE_PORT]),
-    .lane_idle              (lane_idle)
+    .lane_idle              (lane_idle),
+    .tile_data_ptr          (tile_data_ptr_q),
+    .data_addr_ptr          (data_addr_ptr_q),
+    .tile_scale_ptr         (tile_scale_ptr_q),
+    .scale_word_ptr         (scale_word_ptr_q),
+    .scale_left_ptr         (scale_left_ptr_q),
+    .scale_started_copy     (scale_started_copy_q),
+    .scale_step_copy        (scale_step_copy)
 );
 
 bind dv_stream_port dv_stream_port_checker u_dv_stream_port_checker (

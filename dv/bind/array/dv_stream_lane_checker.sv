@@ -3,7 +3,11 @@
 module dv_stream_lane_checker
   import dv_pkg::SPM_WADDR_W;
   import dv_array_pkg::WORDS_W;
-(
+#(
+    parameter int unsigned PORTS  = 1,
+    parameter int unsigned PTR_W  = 2,
+    parameter int unsigned GROUPS = 4
+) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   flush,
@@ -31,7 +35,14 @@ module dv_stream_lane_checker
     input logic                   scale_valid,
     input logic                   port_scale_pop,
     input logic                   port_scale_valid,
-    input logic                   lane_idle
+    input logic                   lane_idle,
+    input logic [        PTR_W:0] tile_data_ptr          [PORTS],
+    input logic [      PTR_W-1:0] data_addr_ptr          [PORTS],
+    input logic [        PTR_W:0] tile_scale_ptr,
+    input logic [      PTR_W-1:0] scale_word_ptr,
+    input logic [      PTR_W-1:0] scale_left_ptr,
+    input logic [     GROUPS-1:0] scale_started_copy,
+    input logic [     GROUPS-1:0] scale_step_copy
 );
 
   localparam int unsigned SHADOW_DEPTH = 32;
@@ -155,6 +166,19 @@ module dv_stream_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n) port_scale_valid |-> token_valid);
   a_scale_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) scale_pop |-> scale_valid);
+
+  // Keep every copy of a walk register equal to its register
+  for (genvar p = 0; p < PORTS; p++) begin : g_data_copy
+    a_data_ptr_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) data_addr_ptr[p] == tile_data_ptr[p][PTR_W-1:0]);
+  end
+  a_scale_ptr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scale_word_ptr == tile_scale_ptr[PTR_W-1:0] && scale_left_ptr == tile_scale_ptr[PTR_W-1:0]);
+  a_started_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_started_copy == {GROUPS{scale_started}});
+  a_step_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_step_copy == {GROUPS{scale_step}});
 
   // Report idle only with every token taken
   a_idle_tokens :
