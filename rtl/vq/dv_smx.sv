@@ -41,7 +41,8 @@ module dv_smx
 
   localparam int unsigned RTAG_W = $bits(dv_smx_rtag_t);
   localparam int unsigned PTAG_W = $bits(dv_smx_ptag_t);
-  localparam int unsigned TAG_CNT_W = $clog2(GROUP_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = GROUP_DEPTH - 1;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned DRAIN = PATH_LAT + PARTIALS_LAT + ROWEND_LAT + 3;
   localparam int unsigned CLOSE_AT = DRAIN - PATH_LAT - 1;
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
@@ -77,10 +78,15 @@ module dv_smx
   logic                                seq_group_valid;
   dv_smx_rtag_t                        seq_tag;
   logic                                tag_in_ready;
+  logic                                tag_push;
+  logic                                queue_push;
+  logic                                queue_valid;
+  logic                                queue_pop;
+  logic             [      RTAG_W-1:0] queue_bits;
+  logic             [ QUEUE_CNT_W-1:0] queue_count;
+  logic                                head_load;
   logic                                tag_valid;
-  logic             [      RTAG_W-1:0] tag_bits;
   dv_smx_rtag_t                        head_tag;
-  logic             [   TAG_CNT_W-1:0] tag_count;
   logic                                tag_pop;
   logic                                reuse_ok;
   logic                                stats_ok;
@@ -241,25 +247,46 @@ module dv_smx
 
   assign group_valid = seq_group_valid && tag_in_ready;
 
-  // Keep each group's tag until its words are back
+  // Keep each group's tag until its words are back. The oldest tag is held in a register ahead
+  // of a queue one entry shorter, so that the head's decode starts at a flop and not at the
+  // queue's read mux. The queue is full exactly when all GROUP_DEPTH tags are held.
+  assign tag_push = group_valid && group_ready;
+  assign tag_pop = head_pop && tag_valid;
+  assign head_load = !tag_valid || tag_pop;
+  assign queue_pop = head_load && queue_valid;
+  assign queue_push = tag_push && !(head_load && !queue_valid);
+
   dv_fifo #(
       .WIDTH(RTAG_W),
-      .DEPTH(GROUP_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_tag_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(group_valid && group_ready),
+      .in_valid(queue_push),
       .in_ready(tag_in_ready),
       .in_data(seq_tag),
-      .out_valid(tag_valid),
-      .out_ready(tag_pop),
-      .out_data(tag_bits),
-      .count(tag_count)
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_bits),
+      .count(queue_count)
   );
 
-  assign head_tag = dv_smx_rtag_t'(tag_bits);
+  // Refill the head from the queue, or straight from the sequencer when the queue is empty
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+    end else if (head_load) begin
+      tag_valid <= queue_valid || tag_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load && (queue_valid || tag_push)) begin
+      head_tag <= queue_valid ? dv_smx_rtag_t'(queue_bits) : seq_tag;
+    end
+  end
+
   assign head_own = tag_valid;
-  assign tag_pop = head_pop && tag_valid;
 
   // A statistics row may take its entry once the row two groups back is written out, and an
   // output row waits for its own statistics
@@ -506,7 +533,7 @@ module dv_smx
 
   // Unused status
   logic unused_status;
-  assign unused_status = ^{tag_count, const_tag, path_out_pass, quant_out.end_seq, quant_out.flag_seq,
+  assign unused_status = ^{queue_count, const_tag, path_out_pass, quant_out.end_seq, quant_out.flag_seq,
                            quant_out.flags.overflow, quant_out.flags.underflow,
                            quant_out.flags.invalid};
 
