@@ -62,6 +62,7 @@ module dv_dma
   logic                              split_st_valid;
   logic                              st_split_ready;
   dv_dma_burst_t                     split_burst;
+  dv_dma_ld_place_t                  split_ld_place;
   dv_dma_slot_evt_t                  split_slot_burst;
   dv_dma_slot_evt_t                  split_slot_walked;
   logic                              split_idle;
@@ -139,6 +140,7 @@ module dv_dma
       .split_st_valid(split_st_valid),
       .st_split_ready(st_split_ready),
       .split_burst(split_burst),
+      .split_ld_place(split_ld_place),
       .split_slot_burst(split_slot_burst),
       .split_slot_walked(split_slot_walked),
       .split_idle(split_idle)
@@ -150,6 +152,7 @@ module dv_dma
       .split_ld_valid(split_ld_valid),
       .ld_split_ready(ld_split_ready),
       .split_burst(split_burst),
+      .split_ld_place(split_ld_place),
       .slot_err_kill(slot_err_kill),
       .abort(cmd_dma_abort),
       .ld_slot_drop(ld_slot_drop),

@@ -12,12 +12,13 @@ module dv_dma_ld
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
-    // Load bursts; the segment and direction flags serve the store side
+    // Load bursts as placed by the splitter; the other burst fields serve the store side
     input  logic                             split_ld_valid,
     output logic                             ld_split_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dv_dma_burst_t                    split_burst,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  dv_dma_ld_place_t                 split_ld_place,
     // Slot control
     input  logic             [DMA_SLOTS-1:0] slot_err_kill,
     input  logic                             abort,
@@ -68,26 +69,24 @@ module dv_dma_ld
   // ---------------------------------------------------------------------------
   // AR issue
 
-  logic        [    RD_IDS-1:0] id_busy_q;
-  logic        [      ID_W-1:0] id_free;
-  logic                         id_avail;
-  logic                         ar_killed;
-  logic                         ld_abort_q;
-  logic                         ar_issue;
-  logic                         ar_fifo_ready;
-  logic        [           1:0] ar_fifo_count;
-  dv_axi_ax_t                   ar_req;
-  ld_ctx_t                      ar_ctx;
-  logic signed [           6:0] ar_skew;
-  logic        [          11:0] ar_end;
-  logic        [    RD_IDS-1:0] id_release;
-  logic        [     OUT_W-1:0] beats_out_q;
-  logic        [   BEATS_W-1:0] beats_cap_q;
-  logic                         beats_fit;
-  logic                         beats_oldest;
-  logic        [DMA_SLOT_W-1:0] issue_slot_q;
-  logic        [     OUT_W-1:0] older_beats_q;
-  logic                         r_older;
+  logic       [    RD_IDS-1:0] id_busy_q;
+  logic       [      ID_W-1:0] id_free;
+  logic                        id_avail;
+  logic                        ar_killed;
+  logic                        ld_abort_q;
+  logic                        ar_issue;
+  logic                        ar_fifo_ready;
+  logic       [           1:0] ar_fifo_count;
+  dv_axi_ax_t                  ar_req;
+  ld_ctx_t                     ar_ctx;
+  logic       [    RD_IDS-1:0] id_release;
+  logic       [     OUT_W-1:0] beats_out_q;
+  logic       [   BEATS_W-1:0] beats_cap_q;
+  logic                        beats_fit;
+  logic                        beats_oldest;
+  logic       [DMA_SLOT_W-1:0] issue_slot_q;
+  logic       [     OUT_W-1:0] older_beats_q;
+  logic                        r_older;
 
   // Pick the lowest free ID
   always_comb begin
@@ -136,17 +135,13 @@ module dv_dma_ld
   assign ar_req.size = AXI_SIZE_BEAT;
   assign ar_req.burst = AXI_BURST_INCR;
 
-  // Place beat 0 against the scratchpad words
-  assign ar_skew = 7'(split_burst.spm_addr[DMA_WORD_OFS_W-1:0]) -
-      7'(split_burst.mem_addr[DMA_OFS_W-1:0]);
-  assign ar_end = 12'(split_burst.spm_addr[DMA_WORD_OFS_W-1:0]) + split_burst.len - 1'b1;
-  assign ar_ctx.widx = DMA_WIDX_W'(ar_skew >>> DMA_WORD_OFS_W);
-  assign ar_ctx.word = split_burst.spm_addr[SPM_ADDR_W-1:DMA_WORD_OFS_W] +
-      SPM_WADDR_W'(signed'(ar_skew >>> DMA_WORD_OFS_W));
-  assign ar_ctx.wlast = DMA_WORDS_W'(ar_end >> DMA_WORD_OFS_W);
-  assign ar_ctx.first_ofs = split_burst.spm_addr[DMA_WORD_OFS_W-1:0];
-  assign ar_ctx.last_ofs = ar_end[DMA_WORD_OFS_W-1:0];
-  assign ar_ctx.rot = ar_skew[DMA_WORD_OFS_W-1:0];
+  // Take the burst's placement as the splitter registered it
+  assign ar_ctx.widx = split_ld_place.widx;
+  assign ar_ctx.word = split_ld_place.word;
+  assign ar_ctx.wlast = split_ld_place.wlast;
+  assign ar_ctx.first_ofs = split_ld_place.first_ofs;
+  assign ar_ctx.last_ofs = split_ld_place.last_ofs;
+  assign ar_ctx.rot = split_ld_place.rot;
   assign ar_ctx.slot = split_burst.slot;
   assign ar_ctx.addr = split_burst.mem_addr;
 

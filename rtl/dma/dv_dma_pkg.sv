@@ -57,6 +57,16 @@ package dv_dma_pkg;
     logic                   store;
   } dv_dma_burst_t;
 
+  // Load burst placed against the scratchpad words, registered with the burst
+  typedef struct packed {
+    logic [DMA_WIDX_W-1:0]     widx;
+    logic [SPM_WADDR_W-1:0]    word;
+    logic [DMA_WORDS_W-1:0]    wlast;
+    logic [DMA_WORD_OFS_W-1:0] first_ofs;
+    logic [DMA_WORD_OFS_W-1:0] last_ofs;
+    logic [DMA_WORD_OFS_W-1:0] rot;
+  } dv_dma_ld_place_t;
+
   // Store burst after AW issue, as the read and beat stages see it
   typedef struct packed {
     logic [SPM_WADDR_W-1:0]  word_addr;

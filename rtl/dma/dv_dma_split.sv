@@ -19,6 +19,7 @@ module dv_dma_split
     output logic                             split_st_valid,
     input  logic                             st_split_ready,
     output dv_dma_burst_t                    split_burst,
+    output dv_dma_ld_place_t                 split_ld_place,
     // Slot accounting
     output dv_dma_slot_evt_t                 split_slot_burst,
     output dv_dma_slot_evt_t                 split_slot_walked,
@@ -29,28 +30,32 @@ module dv_dma_split
   localparam int unsigned PAGE_BEATS_W = PAGE_W - DMA_OFS_W;
   localparam int unsigned HIGH_LSB = DMA_SEG_W;
 
-  logic                                  seg_valid_q;
-  dv_dma_seg_t                           seg_q;
-  logic                                  seg_first_q;
-  logic                                  out_valid_q;
-  dv_dma_burst_t                         out_burst_q;
+  logic                                     seg_valid_q;
+  dv_dma_seg_t                              seg_q;
+  logic                                     seg_first_q;
+  logic                                     out_valid_q;
+  dv_dma_burst_t                            out_burst_q;
+  dv_dma_ld_place_t                         out_place_q;
 
-  logic                                  out_free;
-  logic                                  seg_killed;
-  logic                                  split_abort_q;
-  logic                                  emit;
-  logic                                  seg_done;
-  logic          [        DMA_OFS_W-1:0] beat_ofs;
-  logic          [       PAGE_BEATS_W:0] page_beats;
-  logic          [        DMA_BEATS_W:0] burst_beats_max;
-  logic          [        DMA_BURST_W:0] burst_cap;
-  logic          [      DMA_BURST_W-1:0] burst_len;
-  logic          [      DMA_BEATS_W-1:0] burst_beats_m1;
-  logic          [             PAGE_W:0] page_next;
-  logic          [    HIGH_LSB-1:PAGE_W] mid_up;
-  logic                                  mid_wrap;
-  logic          [AXI_ADDR_W-1:HIGH_LSB] seg_high_up_q;
-  logic          [       AXI_ADDR_W-1:0] mem_next;
+  logic                                     out_free;
+  logic                                     seg_killed;
+  logic                                     split_abort_q;
+  logic                                     emit;
+  logic                                     seg_done;
+  logic             [        DMA_OFS_W-1:0] beat_ofs;
+  logic             [       PAGE_BEATS_W:0] page_beats;
+  logic             [        DMA_BEATS_W:0] burst_beats_max;
+  logic             [        DMA_BURST_W:0] burst_cap;
+  logic             [      DMA_BURST_W-1:0] burst_len;
+  logic             [      DMA_BEATS_W-1:0] burst_beats_m1;
+  logic             [             PAGE_W:0] page_next;
+  logic             [    HIGH_LSB-1:PAGE_W] mid_up;
+  logic                                     mid_wrap;
+  logic             [AXI_ADDR_W-1:HIGH_LSB] seg_high_up_q;
+  logic             [       AXI_ADDR_W-1:0] mem_next;
+  logic signed      [                  6:0] place_skew;
+  logic             [      DMA_BURST_W-1:0] place_end;
+  dv_dma_ld_place_t                         place_next;
 
   assign out_free = !out_valid_q || (out_burst_q.store ? st_split_ready : ld_split_ready);
   // Drop segments of killed slots, and under abort from its second cycle on; a burst sent in
@@ -80,6 +85,18 @@ module dv_dma_split
     page_next[PAGE_W] ? mid_up : seg_q.mem_addr[HIGH_LSB-1:PAGE_W],
     page_next[PAGE_W-1:0]
   };
+
+  // Place beat 0 of a load burst against the scratchpad words. This is formed here and
+  // registered with the burst, because the load side copies it into any of its read contexts.
+  assign place_skew = 7'(seg_q.spm_addr[DMA_WORD_OFS_W-1:0]) - 7'(seg_q.mem_addr[DMA_OFS_W-1:0]);
+  assign place_end = DMA_BURST_W'(seg_q.spm_addr[DMA_WORD_OFS_W-1:0]) + burst_len - 1'b1;
+  assign place_next.widx = DMA_WIDX_W'(place_skew >>> DMA_WORD_OFS_W);
+  assign place_next.word = seg_q.spm_addr[SPM_ADDR_W-1:DMA_WORD_OFS_W] +
+      SPM_WADDR_W'(signed'(place_skew >>> DMA_WORD_OFS_W));
+  assign place_next.wlast = DMA_WORDS_W'(place_end >> DMA_WORD_OFS_W);
+  assign place_next.first_ofs = seg_q.spm_addr[DMA_WORD_OFS_W-1:0];
+  assign place_next.last_ofs = place_end[DMA_WORD_OFS_W-1:0];
+  assign place_next.rot = place_skew[DMA_WORD_OFS_W-1:0];
 
   assign emit = seg_valid_q && !seg_killed && out_free;
   assign split_walk_ready = !seg_valid_q || seg_killed || (emit && seg_done);
@@ -128,12 +145,14 @@ module dv_dma_split
       out_burst_q.seg_first <= seg_first_q;
       out_burst_q.slot <= seg_q.slot;
       out_burst_q.store <= seg_q.store;
+      out_place_q <= place_next;
     end
   end
 
   assign split_ld_valid = out_valid_q && !out_burst_q.store;
   assign split_st_valid = out_valid_q && out_burst_q.store;
   assign split_burst = out_burst_q;
+  assign split_ld_place = out_place_q;
 
   // Count the burst for its slot, and mark the slot's walk complete
   assign split_slot_burst.valid = emit;

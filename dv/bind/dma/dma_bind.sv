@@ -33,6 +33,14 @@ bind dv_dma dv_dma_checker u_dv_dma_checker (
     .spm_dma_rd_req_ready(spm_dma_rd_req_ready)
 );
 
+bind dv_dma_split dv_dma_split_checker u_dv_dma_split_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ld_valid(split_ld_valid),
+    .burst(out_burst_q),
+    .place(out_place_q)
+);
+
 bind dv_dma_ld dv_dma_ld_checker u_dv_dma_ld_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -10,6 +10,7 @@ module dv_dma_ld_formal
     input logic                      clk,
     input logic                      new_valid,
     input dv_dma_burst_t             new_burst,
+    input dv_dma_ld_place_t          new_place,
     input logic          [DMA_SLOTS-1:0] kill,
     input logic                      abort,
     input logic                      ar_ready,
@@ -29,6 +30,7 @@ module dv_dma_ld_formal
 
   logic split_valid_q;
   dv_dma_burst_t split_burst_q;
+  dv_dma_ld_place_t split_place_q;
   logic split_ready;
   dv_axi_ax_t ar;
   logic ar_valid;
@@ -47,6 +49,7 @@ module dv_dma_ld_formal
     end else if (!split_valid_q || split_ready) begin
       split_valid_q <= new_valid;
       split_burst_q <= new_burst;
+      split_place_q <= new_place;
     end
   end
 
@@ -58,6 +61,7 @@ module dv_dma_ld_formal
       .split_ld_valid      (split_valid_q),
       .ld_split_ready      (split_ready),
       .split_burst         (split_burst_q),
+      .split_ld_place      (split_place_q),
       .slot_err_kill       (kill),
       .abort               (abort),
       .ld_slot_drop        (),
