@@ -299,13 +299,16 @@ module dv_dma_ld
     end
   end
 
-  // Keep one context per ID: set at AR, stepped by two words per beat
+  // Keep one context per ID: set at AR, stepped by two words per beat. The lowest free ID's
+  // context takes every load burst on offer, issued or not, to keep the issue decision off its
+  // enable. A free ID's context is never read, and the issued ID's is set in its issue cycle.
+  // The busy test covers the cycles with every ID busy, in which the pick reads 0.
   for (genvar i = 0; i < RD_IDS; i++) begin : g_ctx
     ld_ctx_t ctx_q;
     logic [CARRY_W-1:0] carry_q;
 
     always_ff @(posedge clk) begin
-      if (ar_issue && (id_free == ID_W'(i))) begin
+      if (split_ld_valid && !id_busy_q[i] && (id_free == ID_W'(i))) begin
         ctx_q <= ar_ctx;
       end else if (r_take && (r_id == ID_W'(i))) begin
         ctx_q.widx <= ctx_q.widx + DMA_WIDX_W'(2);
