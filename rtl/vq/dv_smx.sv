@@ -46,6 +46,7 @@ module dv_smx
   localparam int unsigned DRAIN = PATH_LAT + PARTIALS_LAT + ROWEND_LAT + 3;
   localparam int unsigned CLOSE_AT = DRAIN - PATH_LAT - 1;
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
+  localparam int unsigned CLOSE_COPIES = 3;
 
   // Descriptor
   dv_desc_softmax_t                    cmd_smx;
@@ -65,6 +66,10 @@ module dv_smx
   logic             [     DRAIN_W-1:0] drain_q;
   logic                                drain_start;
   logic                                close_q;
+  // Keep the copies apart, because synthesis joins registers that are equal
+  // from reset
+  (* keep *)
+  logic                [CLOSE_COPIES-1:0] close_copy_q;
   logic                                abort_q;
 
   // Scale constant
@@ -110,6 +115,10 @@ module dv_smx
   logic                                chunk_take;
   logic                                row_open_q;
   logic                                row_close;
+  (* keep *)
+  logic                [CLOSE_COPIES-1:0] row_open_copy_q;
+  logic                [CLOSE_COPIES-1:0] row_close_copy;
+  dv_smx_pair_t                        part_in_pair;
   logic                                part_in_valid;
   logic                                out_take;
   logic                                out_fp32;
@@ -172,6 +181,7 @@ module dv_smx
       abort_q <= 1'b0;
       drain_q <= '0;
       close_q <= 1'b0;
+      close_copy_q <= '0;
     end else begin
       start_q <= accept;
       abort_q <= abort;
@@ -188,6 +198,7 @@ module dv_smx
         drain_q <= drain_q - 1'b1;
       end
       close_q <= !drain_start && (drain_q == DRAIN_W'(CLOSE_AT + 1));
+      close_copy_q <= {CLOSE_COPIES{!drain_start && (drain_q == DRAIN_W'(CLOSE_AT + 1))}};
     end
   end
 
@@ -350,8 +361,27 @@ module dv_smx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_open_q <= 1'b0;
+      row_open_copy_q <= '0;
     end else if (enable && part_in_valid) begin
       row_open_q <= !row_close && !path_out_tag.row_last;
+      row_open_copy_q <= {CLOSE_COPIES{!row_close && !path_out_tag.row_last}};
+    end
+  end
+
+  // Empty the chunk pair on a close, each part of the pair under its own copy of
+  // the close, so that no one net steers the whole pair into the merge
+  assign row_close_copy = row_open_copy_q & close_copy_q;
+
+  always_comb begin
+    part_in_pair = path_out_pair;
+    if (row_close_copy[0]) begin
+      part_in_pair.m = SMX_PAIR_EMPTY.m;
+    end
+    if (row_close_copy[1]) begin
+      part_in_pair.d[15:0] = SMX_PAIR_EMPTY.d[15:0];
+    end
+    if (row_close_copy[2]) begin
+      part_in_pair.d[31:16] = SMX_PAIR_EMPTY.d[31:16];
     end
   end
   assign out_take = path_out_valid && live && advance && (path_out_tag.pass == SMX_PASS_OUT);
@@ -366,7 +396,7 @@ module dv_smx
       .chunk_valid_c0(part_in_valid),
       .chunk_first_c0(path_out_tag.row_first && !row_close),
       .chunk_last_c0(path_out_tag.row_last || row_close),
-      .chunk_pair_c0(row_close ? SMX_PAIR_EMPTY : path_out_pair),
+      .chunk_pair_c0(part_in_pair),
       .chunk_tag_c0(path_out_tag.entry),
       .row_valid_c5(part_valid),
       .row_partials_c5(part_pairs),

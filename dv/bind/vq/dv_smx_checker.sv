@@ -34,8 +34,17 @@ module dv_smx_checker
     input logic                           end_fire,
     input logic         [           15:0] rows,
     input logic                           stats_finished,
-    input logic                           out_done
+    input logic                           out_done,
+    input logic                           row_open,
+    input logic         [            2:0] row_open_copy,
+    input logic                           close,
+    input logic         [            2:0] close_copy
 );
+
+  // Copies of the close flags equal their sources
+  a_close_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (row_open_copy == {3{row_open}}) && (close_copy == {3{close}}));
 
   // Keep one tag for every group issued
   a_tag_room :

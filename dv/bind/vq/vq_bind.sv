@@ -148,5 +148,9 @@ bind dv_smx dv_smx_checker u_dv_smx_checker (
     .end_fire      (end_fire),
     .rows          (desc_q.rows),
     .stats_finished(stats_wr_finished),
-    .out_done      (out_done_q)
+    .out_done      (out_done_q),
+    .row_open      (row_open_q),
+    .row_open_copy (row_open_copy_q),
+    .close         (close_q),
+    .close_copy    (close_copy_q)
 );
