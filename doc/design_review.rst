@@ -934,3 +934,40 @@ apart from the RTL.
      - ``make synth`` (the join path +282.9 ps), ``spm_join``,
        ``make formal``, the scratchpad and DMA tests
      - Runs
+   * - 64
+     - Every PE's A input registers missed 2.5 ns by up to 939.0 ps in the
+       full-size synthesis. One skew register per row drove the step
+       markers into all eight PEs of the row, and row 0 took them from the
+       issue stage's tile register and busy flag, through nets of 120 to
+       900 pins that synthesis leaves unbuffered for layout.
+     - High
+     - Every PE takes its step markers from a register of its own: one
+       copy per column of each row's last skew stage, and for row 0 copies
+       of the tile fields and of the busy flag in the issue stage, which
+       also gate row 0's B indices. The copies are kept apart in synthesis,
+       equal their sources in every cycle and add no cycle.
+     - ``make synth`` (PE input registers +272.9 ps), the copy assertions
+       of the array checker, ``top_step_switch_inference``,
+       ``top_step_switch_training``, ``top_step_switch_shipped``, the rate
+       tests of the Array section
+     - Runs
+   * - 65
+     - With the PE inputs mended, the worst full-size paths moved into
+       logic that had met before: the VQ column walk into the read tag
+       queues (-166.8 ps), the lanes' scale word loads (-54.4 ps), the DMA
+       load contexts (-66.1 ps), the softmax tag queue into the score path
+       (-16.3 ps) and the softmax row close into the partials' merge
+       (-78.5 ps). Each ran through nets of 20 to 60 pins on x1 cells or
+       through a FIFO read mux.
+     - Medium
+     - The VQ factor reads check banks against registered claims and push
+       read tags a cycle after the load from registers. The lanes split
+       their scale loads in four groups, each from its own copy of the
+       started flag. The DMA splitter registers a load burst's placement
+       beside the burst. The softmax engine holds its tag queue's head in a
+       register and empties a closing chunk under three copies of the close
+       flags. No cycle of any operation moved.
+     - ``make synth``, the VQ, softmax, lane, DMA and top-level rate tests,
+       the copy and claim assertions of the lane, VQ, softmax and DMA
+       checkers
+     - Runs
