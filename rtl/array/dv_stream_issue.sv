@@ -63,6 +63,8 @@ module dv_stream_issue
   dv_issue_mode_t [    COLS-1:0]              pe_mode_q;
   (* keep *)
   logic           [    COLS-1:0]              pe_busy_q;
+  (* keep *)
+  logic           [    COLS-1:0]              pe_sparse_q;
   logic           [BLOCKS_W-1:0]              blocks_left_q;
   logic           [         3:0]              step_q;
   logic                                       first_block_q;
@@ -220,14 +222,18 @@ module dv_stream_issue
     end
   end
 
-  // Copy busy_q once per row 0 PE, for the markers that it gates
+  // Copy busy_q once per row 0 PE, for the markers that it gates, and the
+  // sparse marker as busy_q and the tile's sparse field give it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pe_busy_q <= '0;
+      pe_busy_q   <= '0;
+      pe_sparse_q <= '0;
     end else if (start_block || close_block) begin
-      pe_busy_q <= '1;
+      pe_busy_q   <= '1;
+      pe_sparse_q <= {COLS{next_tile.sparse}};
     end else if (last_step) begin
-      pe_busy_q <= '0;
+      pe_busy_q   <= '0;
+      pe_sparse_q <= '0;
     end
   end
 
@@ -315,7 +321,7 @@ module dv_stream_issue
       issue_array_pe_ctl[c].fmt_b       = pe_mode_q[c].fmt_b;
       issue_array_pe_ctl[c].depthwise   = pe_mode_q[c].depthwise;
       issue_array_pe_ctl[c].acc_load    = pe_mode_q[c].acc_load;
-      issue_array_pe_ctl[c].sparse      = pe_busy_q[c] && pe_mode_q[c].sparse;
+      issue_array_pe_ctl[c].sparse      = pe_sparse_q[c];
     end
   end
 
