@@ -943,10 +943,10 @@ apart from the RTL.
      - High
      - Every PE takes its step markers from a register of its own: one
        copy per column of each row's last skew stage, and for row 0 copies
-       of the tile fields and of the busy flag in the issue stage, which
-       also gate row 0's B indices. The copies are kept apart in synthesis,
+       of the tile fields, the busy flag and the sparse marker in the issue
+       stage, whose tile field copies also gate row 0's B indices. The copies are kept apart in synthesis,
        equal their sources in every cycle and add no cycle.
-     - ``make synth`` (PE input registers +272.9 ps), the copy assertions
+     - ``make synth`` (PE input registers +489.6 ps), the copy assertions
        of the array checker, ``top_step_switch_inference``,
        ``top_step_switch_training``, ``top_step_switch_shipped``, the rate
        tests of the Array section
