@@ -19,6 +19,8 @@ module dv_smx_fadd
 
   localparam int unsigned FRAME_W = 27;
   localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned LOW_W = 10;
+  localparam int unsigned HIGH_W = FRAME_W - LOW_W;
 
   typedef enum logic [1:0] {
     CLASS_FINITE = 2'd0,
@@ -36,19 +38,35 @@ module dv_smx_fadd
 
   // Count leading zeros of a frame, 27 when it is zero
   function automatic logic [SHIFT_W-1:0] lead_zeros(logic [FRAME_W-1:0] value);
-    logic [31:0] word;
-    logic [SHIFT_W-1:0] count;
+    logic [31:0]      word;
+    logic [15:0]      pair_zero;
+    logic [15:0]      pair_count;
+    logic [ 7:0]      nibble_zero;
+    logic [ 7:0][1:0] nibble_count;
+    logic [ 3:0]      byte_zero;
+    logic [ 3:0][2:0] byte_count;
+    logic [ 1:0][3:0] half_count;
+    logic             upper_zero;
     word = {value, 5'h1F};
-    count[4] = (word[31:16] == '0);
-    word = count[4] ? {word[15:0], 16'h0} : word;
-    count[3] = (word[31:24] == '0);
-    word = count[3] ? {word[23:0], 8'h0} : word;
-    count[2] = (word[31:28] == '0);
-    word = count[2] ? {word[27:0], 4'h0} : word;
-    count[1] = (word[31:30] == '0);
-    word = count[1] ? {word[29:0], 2'h0} : word;
-    count[0] = !word[31];
-    return count;
+
+    // Count within bit pairs, then merge neighbours up to the whole word
+    for (int i = 0; i < 16; i++) begin
+      pair_zero[i]  = (word[2*i+:2] == '0);
+      pair_count[i] = !word[2*i+1];
+    end
+    for (int i = 0; i < 8; i++) begin
+      nibble_zero[i]  = pair_zero[2*i+1] && pair_zero[2*i];
+      nibble_count[i] = pair_zero[2*i+1] ? {1'b1, pair_count[2*i]} : {1'b0, pair_count[2*i+1]};
+    end
+    for (int i = 0; i < 4; i++) begin
+      byte_zero[i]  = nibble_zero[2*i+1] && nibble_zero[2*i];
+      byte_count[i] = nibble_zero[2*i+1] ? {1'b1, nibble_count[2*i]} : {1'b0, nibble_count[2*i+1]};
+    end
+    for (int i = 0; i < 2; i++) begin
+      half_count[i] = byte_zero[2*i+1] ? {1'b1, byte_count[2*i]} : {1'b0, byte_count[2*i+1]};
+    end
+    upper_zero = byte_zero[3] && byte_zero[2];
+    return upper_zero ? {1'b1, half_count[0]} : {1'b0, half_count[1]};
   endfunction
 
   // Shift right, gathering the lost bits into the bottom bit
@@ -82,6 +100,8 @@ module dv_smx_fadd
   logic                         b_behind;
   logic           [        7:0] a_ahead;
   logic           [        7:0] b_ahead;
+  logic           [FRAME_W-1:0] a_frame;
+  logic           [FRAME_W-1:0] b_frame;
   dv_fp_class_e                 class_f0;
 
   logic                         valid_f1;
@@ -93,9 +113,15 @@ module dv_smx_fadd
   logic                         sub_f1;
   logic           [        7:0] exp_f1;
   logic           [FRAME_W-1:0] reach_f1;
-  logic           [FRAME_W-1:0] a_frame_f1;
-  logic           [FRAME_W-1:0] b_frame_f1;
+  logic           [ HIGH_W-1:0] a_high_f1;
+  logic           [ HIGH_W-1:0] b_high_f1;
+  logic           [    LOW_W:0] total_low_f1;
+  logic           [    LOW_W:0] forward_low_f1;
+  logic           [    LOW_W:0] backward_low_f1;
 
+  logic           [   HIGH_W:0] total_high;
+  logic           [   HIGH_W:0] forward_high;
+  logic           [   HIGH_W:0] backward_high;
   logic           [  FRAME_W:0] total;
   logic           [  FRAME_W:0] forward;
   logic           [  FRAME_W:0] backward;
@@ -147,6 +173,11 @@ module dv_smx_fadd
     end
   end
 
+  // Align the operand with the lower exponent in its own place. The operands are not swapped,
+  // so that the compare runs beside the shifts rather than ahead of them.
+  assign a_frame = a_behind ? align(a.frame, b_ahead) : a.frame;
+  assign b_frame = b_behind ? align(b.frame, a_ahead) : b.frame;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_f1 <= 1'b0;
@@ -155,30 +186,39 @@ module dv_smx_fadd
     end
   end
 
-  // Align the operand with the lower exponent in its own place. The operands are not swapped,
-  // so that the compare runs beside the shifts rather than ahead of them. The reach mask marks
-  // the frame bits that a left shift can move to the top before the exponent reaches 1.
+  // Add the low bits of the frames beside the alignment, with the carry or borrow in the top bit
+  // of each sum. The reach mask marks the frame bits that a left shift can move to the top
+  // before the exponent reaches 1.
   always_ff @(posedge clk) begin
     if (enable) begin
-      tag_f1      <= fadd_tag_f0;
-      class_f1    <= class_f0;
-      inf_sign_f1 <= a.infinite ? a.sign : b.sign;
-      a_sign_f1   <= a.sign;
-      b_sign_f1   <= b.sign;
-      sub_f1      <= a.sign ^ b.sign;
-      exp_f1      <= a_behind ? b.exp : a.exp;
-      reach_f1    <= ~({FRAME_W{1'b1}} >> (a_behind ? b.exp : a.exp));
-      a_frame_f1  <= a_behind ? align(a.frame, b_ahead) : a.frame;
-      b_frame_f1  <= b_behind ? align(b.frame, a_ahead) : b.frame;
+      tag_f1          <= fadd_tag_f0;
+      class_f1        <= class_f0;
+      inf_sign_f1     <= a.infinite ? a.sign : b.sign;
+      a_sign_f1       <= a.sign;
+      b_sign_f1       <= b.sign;
+      sub_f1          <= a.sign ^ b.sign;
+      exp_f1          <= a_behind ? b.exp : a.exp;
+      reach_f1        <= ~({FRAME_W{1'b1}} >> (a_behind ? b.exp : a.exp));
+      a_high_f1       <= a_frame[FRAME_W-1:LOW_W];
+      b_high_f1       <= b_frame[FRAME_W-1:LOW_W];
+      total_low_f1    <= {1'b0, a_frame[LOW_W-1:0]} + {1'b0, b_frame[LOW_W-1:0]};
+      forward_low_f1  <= {1'b0, a_frame[LOW_W-1:0]} - {1'b0, b_frame[LOW_W-1:0]};
+      backward_low_f1 <= {1'b0, b_frame[LOW_W-1:0]} - {1'b0, a_frame[LOW_W-1:0]};
     end
   end
 
-  // Add or subtract. A negative difference means that b holds the higher exponent or that both
-  // exponents are equal, and in both cases b was not shifted, so the reverse difference is
-  // exact.
-  assign total    = {1'b0, a_frame_f1} + {1'b0, b_frame_f1};
-  assign forward  = {1'b0, a_frame_f1} - {1'b0, b_frame_f1};
-  assign backward = {1'b0, b_frame_f1} - {1'b0, a_frame_f1};
+  // Finish the sums on the high bits. A negative difference means that b holds the higher
+  // exponent or that both exponents are equal, and in both cases b was not shifted, so the
+  // reverse difference is exact.
+  always_comb begin
+    total_high    = {1'b0, a_high_f1} + {1'b0, b_high_f1} + (HIGH_W + 1)'(total_low_f1[LOW_W]);
+    forward_high  = {1'b0, a_high_f1} - {1'b0, b_high_f1} - (HIGH_W + 1)'(forward_low_f1[LOW_W]);
+    backward_high = {1'b0, b_high_f1} - {1'b0, a_high_f1} - (HIGH_W + 1)'(backward_low_f1[LOW_W]);
+  end
+
+  assign total          = {total_high, total_low_f1[LOW_W-1:0]};
+  assign forward        = {forward_high, forward_low_f1[LOW_W-1:0]};
+  assign backward       = {backward_high, backward_low_f1[LOW_W-1:0]};
 
   // Count the leading zeros of every candidate beside the adders, so that the select on the
   // borrow follows the counts instead of feeding them
