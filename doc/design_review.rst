@@ -946,7 +946,7 @@ apart from the RTL.
        of the tile fields, the busy flag and the sparse marker in the issue
        stage, whose tile field copies also gate row 0's B indices. The copies are kept apart in synthesis,
        equal their sources in every cycle and add no cycle.
-     - ``make synth`` (PE input registers +489.6 ps), the copy assertions
+     - ``make synth`` (PE input registers +433.5 ps), the copy assertions
        of the array checker, ``top_step_switch_inference``,
        ``top_step_switch_training``, ``top_step_switch_shipped``, the rate
        tests of the Array section
@@ -954,7 +954,8 @@ apart from the RTL.
    * - 65
      - With the PE inputs mended, the worst full-size paths moved into
        logic that had met before: the VQ column walk into the read tag
-       queues (-166.8 ps), the lanes' scale word loads (-54.4 ps), the DMA
+       queues (-166.8 ps), the softmax FP32 adders' second stage
+       (-53.2 ps), the lanes' scale word loads (-54.4 ps), the DMA
        load contexts (-66.1 ps), the softmax tag queue into the score path
        (-16.3 ps) and the softmax row close into the partials' merge
        (-78.5 ps). Each ran through nets of 20 to 60 pins on x1 cells or
@@ -966,7 +967,9 @@ apart from the RTL.
        started flag. The DMA splitter registers a load burst's placement
        beside the burst. The softmax engine holds its tag queue's head in a
        register and empties a closing chunk under three copies of the close
-       flags. No cycle of any operation moved.
+       flags, and its FP32 adder adds the low bits of its sums in the first
+       stage and counts leading zeros by a tree. No cycle of any operation
+       moved.
      - ``make synth``, the VQ, softmax, lane, DMA and top-level rate tests,
        the copy and claim assertions of the lane, VQ, softmax and DMA
        checkers
